@@ -721,7 +721,8 @@ fails. A failing read may hold the group while its records drain.
 Built-in programs
 ~~~~~~~~~~~~~~~~~
 
-All built-in elements use fast-column addressing and shift left.
+All built-in elements use fast-column addressing. On serial groups, element e shifts left
+when e is even and right when e is odd (see Fault location).
 
 March C- (program 1), six elements with the solid background::
 
@@ -777,22 +778,97 @@ A read returns the bit that holds the content of the target position at that mom
      - Bit 0
      - Bit W-1
 
-The returned bit is compared with the expected value of the target position, and a failing
-read reports the target position as its failing bit.
+The returned bit is compared with the expected value of the target position. The failing
+bit that a record names is the located bit of Fault location below.
 
 Every write shifts the word, so an element that runs on a serial group may hold at most one
 ``w0`` or ``w1``. A microcode run whose mask holds a serial group is rejected with
 ``BAD_PROGRAM`` when an element of the program breaks this rule. The built-in programs
 follow it.
 
-A faulty cell corrupts the content that shifts through it, so later positions of the same
-step can fail although their own cells are good. The pass of an element over one address
-of a serial memory is therefore treated as a unit. Its first failing position is logged
-and analyzed as usual. A failing read at a later position of the same pass is logged with
-the suspect bit set, and it is not passed to the redundancy analysis. The pass/fail flag is
-set by every failing read. When the log of a memory holds suspect records, you should run
-the memory again after its repair has been applied to confirm the repair, because the block
-does not run that test itself.
+Fault location
+^^^^^^^^^^^^^^
+
+A faulty cell corrupts every content that is shifted through it. A left-shift write
+element carries the content of each bit through the bits above it, so a faulty bit f can
+corrupt the contents of bits f to W-1. A right-shift write element carries contents
+through the bits below, so it can corrupt bits 0 to f. A later read pass in the opposite
+direction visits the target positions starting from the side that the fault did not reach
+(after a left-shift write, a right-shift pass targets bits 0, 1, 2, ... in turn), so its
+first failing position is the faulty bit. A read pass in the same direction as the last
+write starts on the corrupted side, and its first failing position is usually the shift
+end, not the fault.
+
+Each serial read observes one cell of the word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Observed cell
+     - Located bit
+   * - In an element without a write
+     - The target bit
+     - The target position, by the pass rule below
+   * - Before the write of its position
+     - The exit bit (W-1 for a left shift, 0 for a right shift), holding the content of
+       the target position
+     - The target position, by the pass rule below
+   * - After the write of its position
+     - The entry bit (0 for a left shift, W-1 for a right shift), holding the bit just
+       shifted in
+     - The entry bit, always
+
+A read after the write of its position sees only the bit that was shifted in, so a failure
+of such a read is located at the entry bit, and its record names the entry bit whatever
+the position. These records of one element and address then share one key and merge.
+
+The other reads are located by passes. A pass is one element at one address, over every
+bit position. Each group keeps the shift direction of the last element of its run that held
+a write (``w0`` or ``w1``). A pass is a locating pass when its element shifts in the
+opposite direction to that last write element. The current element does not count, and a
+pass before the first write element of the run is never a locating pass.
+
+* In a locating pass, the first failing position (of the reads located by passes) is
+  located, and its record names the target position. A later failing read at the same
+  position, such as the second read of a double read or a later operation of the element,
+  is located too. A failing read at any later position of the same pass is logged with the
+  suspect flag.
+* In a pass that is not a locating pass, every failing read located by passes is logged
+  with the suspect flag, at its target position.
+
+Retest reads of a serial lane read the same observed cell again, and a retest result takes
+the located bit and the suspect flag of the read it repeats. Positions at or past a lane's
+own width are masked and are not part of its pass. Pause operations do not affect passes.
+
+Located reads go to the redundancy analysis as events. Suspect reads are logged but send no
+event, so the analysis never spends a spare on a bit that was not located. The pass/fail
+flag of a memory is set by every failing read, located or suspect.
+
+The built-in programs alternate the shift direction on serial groups: element e shifts left
+when e is even and right when e is odd. Every element of March C- and DiagRSMarch that reads
+before writing then follows a write element of the opposite direction, so every such pass is
+a locating pass. A microcode program sets the direction of each element itself.
+
+The rule locates exactly one faulty cell per word whose fault shows in its own content,
+such as a stuck-at cell or a transition fault whose cell ends at the wrong value. It has
+these limits:
+
+* Two faulty bits in one word. A locating pass names the one it reaches first, and the
+  other is suspect in that pass. It is located only by a locating pass of the other
+  direction in which it fails first, so with March C- a pair of stuck-at cells of the same
+  value leaves one of them suspect.
+* A coupling fault between two bits of one word. The aggressor content moves during the
+  pass, so the located bit can be the victim, the aggressor or a bit between them.
+* A fault that corrupts a passing content while its own final content is right (for
+  example a transition fault whose own target value is the value it cannot leave) is
+  located at the first corrupted bit after it in the direction of the last write.
+* A program that never reverses direction has no locating pass. Only its reads after a
+  write are located (entry-bit faults), every other failing read is suspect, and the
+  analysis sees no event for faults elsewhere in the word. Pass/fail is still exact.
+
+When the log of a serial memory holds suspect records, you should run the memory again
+after its repair has been applied, because the analysis has not seen those failures.
 
 Groups and power tokens
 -----------------------
@@ -826,7 +902,7 @@ shows bits 31:0 in ``LOG_LO`` and bits 63:32 in ``LOG_HI``.
      - Word address
    * - 27:20
      - bit
-     - Failing bit of the word (for serial groups, the position described above)
+     - Failing bit of the word (for serial groups, the located bit of Fault location)
    * - 32:28
      - element
      - Element number
@@ -850,8 +926,9 @@ shows bits 31:0 in ``LOG_LO`` and bits 63:32 in ``LOG_HI``.
      - 0 no retest, 1 stable, 2 intermittent, 3 retest only
    * - 47
      - suspect
-     - Serial groups: the read failed at a later bit position of an address whose first
-       failing position is logged separately (see Serial groups). 0 for parallel groups
+     - Serial groups: the read was not located (a later failing position of a locating
+       pass, or any failing read of another pass), so the bit is only its target position
+       and no event went to the redundancy analysis. 0 for parallel groups
    * - 55:48
      - repeat
      - Further failing observations merged into this record (0 to 255)
