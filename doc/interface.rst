@@ -789,15 +789,24 @@ follow it.
 Fault location
 ^^^^^^^^^^^^^^
 
-A faulty cell corrupts every content that is shifted through it. A left-shift write
-element carries the content of each bit through the bits above it, so a faulty bit f can
-corrupt the contents of bits f to W-1. A right-shift write element carries contents
-through the bits below, so it can corrupt bits 0 to f. A later read pass in the opposite
-direction visits the target positions starting from the side that the fault did not reach
-(after a left-shift write, a right-shift pass targets bits 0, 1, 2, ... in turn), so its
-first failing position is the faulty bit. A read pass in the same direction as the last
-write starts on the corrupted side, and its first failing position is usually the shift
-end, not the fault.
+In this section W is the lane's own width, and every rule applies per lane. Each serial read
+and each serial write is exactly one access of the memory array, and nothing else accesses
+the array during a run. Every read, retest reads included, loads the collar's copy with the
+word read. Every write writes the copy shifted by one position and then keeps the written
+word as the copy, so a write that follows another write without a read in between shifts the
+word written before (at the first position of a write-first element this is the last word
+read or written at the previous address).
+
+A faulty cell corrupts every content that is read out of it and shifted on. In a left-shift
+element that reads each position before writing it, the content of each bit moves through
+the bits above it, so a faulty bit f can corrupt the contents of bits f to W-1. In a
+right-shift element of that kind the contents move through the bits below, so it can
+corrupt bits 0 to f. A later read pass in the opposite direction visits the target
+positions starting from the side that the fault did not reach (after a left-shift element,
+a right-shift pass targets bits 0, 1, 2, ... in turn). When every bit of the word holds the
+same data value, its first failing position is the faulty bit. A read pass in the same
+direction as the last write starts on the corrupted side, and its first failing position is
+usually the shift end, not the fault.
 
 Each serial read observes one cell of the word:
 
@@ -821,54 +830,73 @@ Each serial read observes one cell of the word:
 
 A read after the write of its position sees only the bit that was shifted in, so a failure
 of such a read is located at the entry bit, and its record names the entry bit whatever
-the position. These records of one element and address then share one key and merge.
+the position. These records of one element and address share one key and merge.
 
-The other reads are located by passes. A pass is one element at one address, over every
-bit position. Each group keeps the shift direction of the last element of its run that held
-a write (``w0`` or ``w1``). A pass is a locating pass when its element shifts in the
-opposite direction to that last write element. The current element does not count, and a
-pass before the first write element of the run is never a locating pass.
+The other reads are located by passes. A pass is one element at one address of one lane,
+over every bit position below the lane's width. Each group keeps the shift direction and the
+background of the last element of its run that held a write (``w0`` or ``w1``). The current
+element does not count. A pass is a locating pass when all of these hold:
+
+* an earlier element of the run held a write,
+* the element shifts in the opposite direction to that last write element,
+* the element's background and the last write element's background are both uniform on the
+  lane. Solid and row stripe are uniform. Checkerboard and column stripe are uniform when
+  the lane's column-mux factor is 2 or more, because every bit of a word then has the same
+  column parity. Bit index is never uniform.
+
+The pass rule is:
 
 * In a locating pass, the first failing position (of the reads located by passes) is
   located, and its record names the target position. A later failing read at the same
-  position, such as the second read of a double read or a later operation of the element,
-  is located too. A failing read at any later position of the same pass is logged with the
-  suspect flag.
+  position, such as the second read of a double read, a later operation of the element or a
+  retest, is located too. A failing read at any later position of the same pass is logged
+  with the suspect flag, and its bit field holds the located bit of the pass.
 * In a pass that is not a locating pass, every failing read located by passes is logged
-  with the suspect flag, at its target position.
+  with the suspect flag and bit field 255.
 
-Retest reads of a serial lane read the same observed cell again, and a retest result takes
-the located bit and the suspect flag of the read it repeats. Positions at or past a lane's
-own width are masked and are not part of its pass. Pause operations do not affect passes.
+Suspect records of one pass therefore share their key per operation and second-read flag,
+and merge through the repeat count. Retest reads of a serial lane read the same observed
+cell again, and a retest result takes the located bit and the suspect flag of the read it
+repeats. Pause operations do not affect passes.
 
 Located reads go to the redundancy analysis as events. Suspect reads are logged but send no
-event, so the analysis never spends a spare on a bit that was not located. The pass/fail
-flag of a memory is set by every failing read, located or suspect.
+event. The pass/fail flag of a memory is set by every failing read, located or suspect. A
+memory with at least one suspect read in a run gets the verdict repairable unconfirmed (6)
+instead of repairable, because the analysis has not seen every failing cell (see Redundancy
+analysis and verdicts).
 
 The built-in programs alternate the shift direction on serial groups: element e shifts left
-when e is even and right when e is odd. Every element of March C- and DiagRSMarch that reads
-before writing then follows a write element of the opposite direction, so every such pass is
-a locating pass. A microcode program sets the direction of each element itself.
+when e is even and right when e is odd. Every element of March C- and of DiagRSMarch E1 to E5
+that reads before writing then follows a write element of the opposite direction with the
+solid background, so each of its passes is a locating pass. The bit-index elements of
+DiagRSMarch locate only through their reads after a write. A microcode program sets the
+direction of each element itself.
 
-The rule locates exactly one faulty cell per word whose fault shows in its own content,
-such as a stuck-at cell or a transition fault whose cell ends at the wrong value. It has
-these limits:
+The rule locates one faulty cell per word whose fault shows in its own content, such as a
+stuck-at cell or a transition fault whose cell ends at the wrong value. It has these limits:
 
-* Two faulty bits in one word. A locating pass names the one it reaches first, and the
-  other is suspect in that pass. It is located only by a locating pass of the other
-  direction in which it fails first, so with March C- a pair of stuck-at cells of the same
-  value leaves one of them suspect.
+* Two faulty bits in one word. A locating pass names the one it reaches first. The other is
+  suspect in that pass, or it never fails at all when the first one masks it (a stuck-at-0
+  cell below a stuck-at-1 cell). It is located only by a locating pass of the other
+  direction in which it fails first.
 * A coupling fault between two bits of one word. The aggressor content moves during the
-  pass, so the located bit can be the victim, the aggressor or a bit between them.
+  pass, so the located bit can be the victim, the aggressor or a bit between them, and the
+  analysis can spend a spare column on a good column.
+* An intermittent cell that fails while a content shifts through it, but not at its own
+  position, is located at a later bit of the pass, a good bit.
 * A fault that corrupts a passing content while its own final content is right (for
   example a transition fault whose own target value is the value it cannot leave) is
-  located at the first corrupted bit after it in the direction of the last write.
-* A program that never reverses direction has no locating pass. Only its reads after a
-  write are located (entry-bit faults), every other failing read is suspect, and the
-  analysis sees no event for faults elsewhere in the word. Pass/fail is still exact.
+  located at the first corrupted bit after it.
+* A deceptive read-destructive cell is read by every read of the word, not only at its own
+  position, so inside the word its first read already fails and its records look like those
+  of a stuck cell. The double-read signature remains only at the exit bit.
+* A program that never reverses direction, or uses only non-uniform backgrounds, has no
+  locating pass. Only its reads after a write are located (entry-bit faults), every other
+  failing read is suspect, and the analysis sees no event for faults elsewhere in the word.
+  Pass/fail is still exact.
 
-When the log of a serial memory holds suspect records, you should run the memory again
-after its repair has been applied, because the analysis has not seen those failures.
+When a memory's verdict is repairable unconfirmed, you should apply the repair and run the
+memory again. The power-on sequence does not run that confirmation itself.
 
 Groups and power tokens
 -----------------------
@@ -1032,6 +1060,10 @@ eight uncovered failing cells make the memory unrepairable.
    * - 5
      - fail
      - Failures found, and rl_bira is not built
+   * - 6
+     - repairable unconfirmed
+     - Serial memories only. The allocation covers every located failure, but the memory
+       also had suspect reads, which the analysis does not see (see Fault location)
 
 The verdict of a memory is replaced by each run that includes it. While the analysis of a
 failing memory is still running, its verdict reads fail (5), and it changes to repairable
