@@ -159,3 +159,66 @@ Second review
      - The TAP state, instruction and request flops are reset asynchronously by
        ``trst_n``, and the core discards a request level present when its reset ends.
      - ``s6_tck_stopped``
+
+Review of the serial location rule
+----------------------------------
+
+The rule for locating serial failures was reviewed before its RTL by a reviewer who did not
+write it. The reviewer simulated the collar as the specification describes it, with faulty
+cells in a behavioural memory, and worked the cases below through the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - 8-bit serial memory, DiagRSMarch, stuck-at-0 at bit 1. In the bit-index element with
+       select 1 the target of bit 1 expects 0 and passes, while bit 2 expects 1 and reads
+       the 0 that its content picked up in bit 1, so bit 2 was located. 22 of 32 stuck-at
+       cases on 8 bits located a good bit.
+     - high
+     - A pass locates only when the element's background and the last write element's
+       background are uniform on the lane. The bit-index elements locate only through
+       their reads after a write.
+     - ``serial_stuck_sweep``
+   * - L2
+     - Four rows of an 8-bit serial memory, each with stuck-at-0 at bits 2i and 2i+1. Only
+       the higher bit of each pair is located, so the analysis saw four cells and called a
+       memory repairable that needs eight spare columns.
+     - high
+     - A memory with suspect reads gets the verdict repairable unconfirmed (6) instead of
+       repairable. The limits of the rule are stated.
+     - ``serial_two_faults``
+   * - L3
+     - One stuck cell of a 16-bit serial memory under March C- gave 48 distinct records at
+       one address, because each suspect record kept its own bit, so one cell overflowed the
+       64-entry log.
+     - medium
+     - A suspect record holds the located bit of its pass, or 255, so the suspect records
+       of a pass merge.
+     - ``serial_log_volume``
+   * - L4
+     - Intra-word coupling faults and intermittent cells located a good bit in many cases.
+     - medium
+     - Stated as limits of the rule. Such memories have suspect reads, so their verdict is
+       repairable unconfirmed.
+     - ``serial_coupling``, ``serial_intermittent``
+   * - L5
+     - A deceptive read-destructive cell inside the word fails on its first read, because
+       every read of the word reads it.
+     - low
+     - Stated as a limit.
+     - ``serial_stuck_sweep`` (read-destructive cases)
+   * - L6
+     - The collar's copy after a write, the effect of retest reads on the copy, the scope of
+       a pass and the width W were not stated, so a model and the RTL could log different
+       records for the same fault.
+     - medium
+     - Stated: every read loads the copy, a write keeps the written word, rules are per
+       lane, W is the lane's width, and each serial access is one array access.
+     - ``serial_stuck_sweep``, ``serial_same_direction``
