@@ -40,12 +40,25 @@ package tb_model_pkg;
   localparam int VERDICT_UNREPAIRABLE = 3;
   localparam int VERDICT_INCOMPLETE = 4;
   localparam int VERDICT_FAIL = 5;
+  localparam int VERDICT_UNCONFIRMED = 6;
 
   localparam int REPEAT_MAX = 255;
 
   localparam int SERIAL_READ_NO_WRITE = 0;
   localparam int SERIAL_READ_BEFORE_WRITE = 1;
   localparam int SERIAL_READ_AFTER_WRITE = 2;
+
+  localparam int SHIFT_NONE = -1;
+  localparam int SUSPECT_UNLOCATED_BIT = 255;
+
+  // One serial read: its kind, its target, the two shift ends and the pass kind
+  typedef struct {
+    int mode;
+    int target;
+    int entry;
+    int exit;
+    bit locating;
+  } serial_read_t;
 
   typedef struct {
     int order;
@@ -178,6 +191,7 @@ package tb_model_pkg;
     march.push_back(make_element(ORDER_DOWN, SCHEME_FAST_COLUMN, BG_SOLID, 0, 0, OP_R0, OP_W1));
     march.push_back(make_element(ORDER_DOWN, SCHEME_FAST_COLUMN, BG_SOLID, 0, 0, OP_R1, OP_W0));
     march.push_back(make_element(ORDER_EITHER, SCHEME_FAST_COLUMN, BG_SOLID, 0, 0, OP_R0));
+    alternate_shift(march);
   endfunction
 
   function automatic void diag_rs_program(ref element_t march[$]);
@@ -197,6 +211,12 @@ package tb_model_pkg;
       march.push_back(make_element(
                       ORDER_UP, SCHEME_FAST_COLUMN, BG_BIT_INDEX, k, 0, OP_DR0, OP_W1, OP_DR1));
     end
+    alternate_shift(march);
+  endfunction
+
+  // Shift left in even elements and right in odd ones (serial groups only)
+  function automatic void alternate_shift(ref element_t march[$]);
+    foreach (march[e]) march[e].shift_right = e % 2 == 1;
   endfunction
 
   function automatic int operation_cost(int code, int pause_cycles);
@@ -329,6 +349,7 @@ package tb_model_pkg;
     longint unsigned observations;
     bit tested[MODEL_MEM_MAX];
     bit failed[MODEL_MEM_MAX];
+    bit suspect_read[MODEL_MEM_MAX];
     int verdict[MODEL_MEM_MAX];
     longint unsigned group_cycles[MODEL_GROUPS];
     longint unsigned group_span[MODEL_GROUPS];
@@ -357,6 +378,7 @@ package tb_model_pkg;
         verdict[m] = VERDICT_NOT_TESTED;
         tested[m] = 1'b0;
         failed[m] = 1'b0;
+        suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
       end
     endfunction
@@ -378,6 +400,7 @@ package tb_model_pkg;
         verdict[m] = VERDICT_NOT_TESTED;
         tested[m] = 1'b0;
         failed[m] = 1'b0;
+        suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
       end
     endfunction
@@ -440,7 +463,10 @@ package tb_model_pkg;
       failed[fields.memory] = 1'b1;
 
       // Suspect serial reads stay out of the analysis
-      if (fields.suspect) return;
+      if (fields.suspect) begin
+        suspect_read[fields.memory] = 1'b1;
+        return;
+      end
       row = fields.address >> mux_log2[fields.memory];
       column = (fields.bit_index << mux_log2[fields.memory]) +
           (fields.address & ((1 << mux_log2[fields.memory]) - 1));
@@ -448,35 +474,35 @@ package tb_model_pkg;
       cell_column[fields.memory].push_back(column);
     endfunction
 
-    // One compared read with its retests. For a serial memory only the bit at the serial
-    // output is compared, and it is reported as bit position report_bit.
+    // One compared read with its retests. A serial read compares the one observed bit,
+    // and its located bit and suspect flag come from locate_serial.
     function void observe_read(tb_mem_state state, record_fields_t fields, int address,
-                               word_t first_data, word_t expected_word, int retest, int report_bit,
-                               bit shift_right, int read_mode, inout int first_fail);
+                               word_t first_data, word_t expected_word, int retest,
+                               serial_read_t read, inout int located_target);
       word_t mismatch;
       word_t retest_fail;
       int fail_count[int];
       int memory;
+      int serial_bit;
       memory = fields.memory;
 
       mismatch = compare_word(memory, first_data, expected_word);
+      if (mismatch == '0) return;
 
-      // A serial pass logs its first failing position, and later ones as suspect
+      // Locate the failing serial read once, retests share it
       fields.suspect = 1'b0;
-      if (serial[memory] && mismatch != '0) begin
-        if (first_fail < 0) first_fail = report_bit;
-        fields.suspect = first_fail != report_bit;
-      end
+      serial_bit = 0;
+      if (serial[memory]) locate_serial(read, located_target, serial_bit, fields.suspect);
+
       if (retest == 0) begin
         for (int b = 0; b < width[memory]; b++) begin
           if (!mismatch[b]) continue;
-          fields.bit_index = serial[memory] ? report_bit : b;
+          fields.bit_index = serial[memory] ? serial_bit : b;
           fields.retest_class = CLASS_NONE;
           expect_record(fields, 1);
         end
         return;
       end
-      if (mismatch == '0) return;
 
       // Retest reads to the failing lane only
       for (int r = 0; r < retest; r++) begin
@@ -485,7 +511,7 @@ package tb_model_pkg;
         data = state.read(address);
         if (serial[memory]) begin
           serial_copy[memory] = data;
-          data = serial_view(memory, data, shift_right, read_mode, report_bit);
+          data = serial_view(memory, data, read);
         end
         retest_fail = compare_word(memory, data, expected_word);
         for (int b = 0; b < width[memory]; b++) begin
@@ -501,7 +527,7 @@ package tb_model_pkg;
         int failures;
         failures = fail_count.exists(b) ? fail_count[b] : 0;
         if (!mismatch[b] && failures == 0) continue;
-        fields.bit_index = serial[memory] ? report_bit : b;
+        fields.bit_index = serial[memory] ? serial_bit : b;
         if (mismatch[b]) begin
           fields.retest_class = (failures == retest) ? CLASS_STABLE : CLASS_INTERMITTENT;
           expect_record(fields, 1 + failures);
@@ -510,6 +536,36 @@ package tb_model_pkg;
           expect_record(fields, failures);
         end
       end
+    endfunction
+
+    // Located bit and suspect flag of a failing serial read. A read after the write of its
+    // position is always located at the entry bit. Every other read is located only in a
+    // locating pass, at the first failing target and at later reads of that same target.
+    // Suspect reads name the located bit of their pass, or 255 outside a locating pass.
+    function void locate_serial(serial_read_t read, inout int located_target,
+                                output int located_bit, output bit suspect);
+      if (read.mode == SERIAL_READ_AFTER_WRITE) begin
+        located_bit = read.entry;
+        suspect = 1'b0;
+        return;
+      end
+      if (!read.locating) begin
+        located_bit = SUSPECT_UNLOCATED_BIT;
+        suspect = 1'b1;
+        return;
+      end
+      if (located_target < 0) located_target = read.target;
+      located_bit = located_target;
+      suspect = located_target != read.target;
+    endfunction
+
+    // Backgrounds whose bits of one word all hold the same value on a lane
+    function bit uniform_background(int memory, int background);
+      case (background)
+        BG_SOLID, BG_ROW_STRIPE: return 1'b1;
+        BG_CHECKER, BG_COL_STRIPE: return mux_log2[memory] >= 1;
+        default: return 1'b0;
+      endcase
     endfunction
 
     // Mismatch vector of a read, or the serial output bit alone at bit 0
@@ -524,18 +580,15 @@ package tb_model_pkg;
       return mismatch;
     endfunction
 
-    // Bit at the serial output: the target itself in a write-free element, else the end
-    // the word leaves from before the write of the position, or enters at after it
-    function word_t serial_view(int memory, word_t data, bit shift_right, int read_mode,
-                                int target);
+    // Bit at the serial output: the target itself in a write-free element, else the exit
+    // bit before the write of the position, or the entry bit after it
+    function word_t serial_view(int memory, word_t data, serial_read_t read);
       word_t view;
-      int top;
-      top  = width[memory] - 1;
       view = '0;
-      case (read_mode)
-        SERIAL_READ_NO_WRITE: view[0] = data[target];
-        SERIAL_READ_BEFORE_WRITE: view[0] = shift_right ? data[0] : data[top];
-        default: view[0] = shift_right ? data[top] : data[0];
+      case (read.mode)
+        SERIAL_READ_NO_WRITE: view[0] = data[read.target];
+        SERIAL_READ_BEFORE_WRITE: view[0] = data[read.exit];
+        default: view[0] = data[read.entry];
       endcase
       return view;
     endfunction
@@ -547,15 +600,20 @@ package tb_model_pkg;
       int steps;
       int positions;
       int group;
+      int last_write_shift;
+      int last_write_background;
       group = lane_group[memory];
       steps = group_depth(group);
       positions = serial[memory] ? group_width(group) : 1;
       time_now = start_time;
+      last_write_shift = SHIFT_NONE;
+      last_write_background = BG_SOLID;
 
       foreach (march[e]) begin
         element_t element;
         int cost;
         int write_index;
+        bit locating;
         element = march[e];
         cost = element_cost(element);
         if (pause_only(element)) begin
@@ -566,16 +624,28 @@ package tb_model_pkg;
         for (int j = element.op_count - 1; j >= 0; j--) begin
           if (element.ops[j] inside {OP_W0, OP_W1}) write_index = j;
         end
+
+        // Locating pass: shifts against the last earlier write element of the run, and
+        // both backgrounds are uniform on the lane
+        locating = last_write_shift != SHIFT_NONE &&
+            int'(element.shift_right) != last_write_shift &&
+            uniform_background(memory, element.background) &&
+            uniform_background(memory, last_write_background);
         for (int k = 0; k < depth[memory]; k++) begin
           int address;
           int lane_positions;
-          int first_fail;
+          int located_target;
           address = step_address(k, depth[memory], mux_log2[memory], element.order, element.scheme);
           lane_positions = serial[memory] ? width[memory] : 1;
-          first_fail = -1;
+          located_target = -1;
           for (int p = 0; p < lane_positions; p++) begin
             int bit_position;
+            serial_read_t read;
             bit_position = element.shift_right ? p : width[memory] - 1 - p;
+            read.target = bit_position;
+            read.entry = element.shift_right ? width[memory] - 1 : 0;
+            read.exit = element.shift_right ? 0 : width[memory] - 1;
+            read.locating = locating;
             for (int j = 0; j < element.op_count; j++) begin
               int code;
               bit data;
@@ -631,11 +701,10 @@ package tb_model_pkg;
                   word_t first_data;
                   word_t second_data;
                   bit double_read;
-                  int read_mode;
                   double_read = code inside {OP_DR0, OP_DR1};
-                  if (write_index < 0) read_mode = SERIAL_READ_NO_WRITE;
-                  else if (j < write_index) read_mode = SERIAL_READ_BEFORE_WRITE;
-                  else read_mode = SERIAL_READ_AFTER_WRITE;
+                  if (write_index < 0) read.mode = SERIAL_READ_NO_WRITE;
+                  else if (j < write_index) read.mode = SERIAL_READ_BEFORE_WRITE;
+                  else read.mode = SERIAL_READ_AFTER_WRITE;
                   if (serial[memory]) begin
                     expected_word = '0;
                     expected_word[0] = background_bit(element.background, element.select, address,
@@ -660,20 +729,14 @@ package tb_model_pkg;
                     if (serial[memory]) serial_copy[memory] = second_data;
                     time_now++;
                   end
-                  if (serial[memory]) begin
-                    first_data = serial_view(memory, first_data, element.shift_right, read_mode,
-                                             bit_position);
-                  end
-                  observe_read(state, fields, address, first_data, expected_word, retest,
-                               bit_position, element.shift_right, read_mode, first_fail);
+                  if (serial[memory]) first_data = serial_view(memory, first_data, read);
+                  observe_read(state, fields, address, first_data, expected_word, retest, read,
+                               located_target);
                   if (double_read) begin
                     fields.second = 1'b1;
-                    if (serial[memory]) begin
-                      second_data = serial_view(memory, second_data, element.shift_right, read_mode,
-                                                bit_position);
-                    end
-                    observe_read(state, fields, address, second_data, expected_word, retest,
-                                 bit_position, element.shift_right, read_mode, first_fail);
+                    if (serial[memory]) second_data = serial_view(memory, second_data, read);
+                    observe_read(state, fields, address, second_data, expected_word, retest, read,
+                                 located_target);
                   end
                 end
                 default: ;
@@ -684,6 +747,10 @@ package tb_model_pkg;
             time_now += longint'(int'(positions - width[memory])) * longint'(cost);
         end
         time_now += longint'(int'(steps - depth[memory])) * longint'(cost) * longint'(positions);
+        if (write_index >= 0) begin
+          last_write_shift = int'(element.shift_right);
+          last_write_background = element.background;
+        end
       end
     endfunction
 
@@ -778,6 +845,7 @@ package tb_model_pkg;
         if (!(lane_enable[m] && group_mask[lane_group[m]])) continue;
         tested[m] = 1'b1;
         failed[m] = 1'b0;
+        suspect_read[m] = 1'b0;
         if (sram_state[m] != null) begin
           sram_state[m].refresh_faults();
           state = sram_state[m].clone();
@@ -796,7 +864,7 @@ package tb_model_pkg;
                 state.spare_col_en,
                 state.spare_col
             )) begin
-          verdict[m] = VERDICT_REPAIRABLE;
+          verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
         end else begin
           verdict[m] = VERDICT_UNREPAIRABLE;
         end
