@@ -52,9 +52,9 @@ package tb_cfg_pkg;
 
 `else
   localparam string CFG_NAME = "mixed";
-  localparam int NUM_MEM = 8;
+  localparam int NUM_MEM = 9;
 
-  // Four groups, group 2 serial
+  // Five groups, groups 2 and 4 serial
   function automatic mem_cfg_t table_entry(int index);
     case (index)
       0: return make_mem(64, 32, 2, 1'b0, 2, 0);
@@ -64,7 +64,8 @@ package tb_cfg_pkg;
       4: return make_mem(128, 16, 2, 1'b1, 1, 2);
       5: return make_mem(32, 9, 0, 1'b1, 1, 2);
       6: return make_mem(256, 21, 3, 1'b0, 3, 3);
-      default: return make_mem(8, 40, 1, 1'b0, 1, 3);
+      7: return make_mem(8, 40, 1, 1'b0, 1, 3);
+      default: return make_mem(16, 8, 1, 1'b1, 1, 4);
     endcase
   endfunction
 `endif
