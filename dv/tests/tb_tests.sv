@@ -14,6 +14,7 @@ int unsigned bad_command_worst = 0;
 `include "tb_reset_tests.svh"
 `include "tb_tap_tests.svh"
 `include "model_tests.svh"
+`include "tb_serial_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
@@ -64,6 +65,15 @@ function automatic bit model_test(input string name);
     "retest_only": return 1'b1;
     "s5_intra_word": return 1'b1;
     "serial_march": return 1'b1;
+    "serial_stuck_sweep": return 1'b1;
+    "serial_mid_word": return 1'b1;
+    "serial_two_faults": return 1'b1;
+    "serial_log_volume": return 1'b1;
+    "serial_coupling": return 1'b1;
+    "serial_intermittent": return 1'b1;
+    "serial_same_direction": return 1'b1;
+    "serial_column_repair": return 1'b1;
+    "serial_parallel_mix": return 1'b1;
     "diagnosis_campaign": return 1'b1;
     "repair_campaign": return 1'b1;
     default: return 1'b0;
@@ -376,6 +386,79 @@ initial begin : run_repair_campaign
   wait (dispatch_ready);
   if (test_name == "repair_campaign") begin
     test_model_repair_campaign();
+    dispatch_done = 1'b1;
+  end
+end
+
+// Serial location tests, one process each
+initial begin : run_serial_stuck_sweep
+  wait (dispatch_ready);
+  if (test_name == "serial_stuck_sweep") begin
+    test_serial_stuck_sweep();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_mid_word
+  wait (dispatch_ready);
+  if (test_name == "serial_mid_word") begin
+    test_serial_mid_word();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_two_faults
+  wait (dispatch_ready);
+  if (test_name == "serial_two_faults") begin
+    test_serial_two_faults();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_log_volume
+  wait (dispatch_ready);
+  if (test_name == "serial_log_volume") begin
+    test_serial_log_volume();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_coupling
+  wait (dispatch_ready);
+  if (test_name == "serial_coupling") begin
+    test_serial_coupling();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_intermittent
+  wait (dispatch_ready);
+  if (test_name == "serial_intermittent") begin
+    test_serial_intermittent();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_same_direction
+  wait (dispatch_ready);
+  if (test_name == "serial_same_direction") begin
+    test_serial_same_direction();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_column_repair
+  wait (dispatch_ready);
+  if (test_name == "serial_column_repair") begin
+    test_serial_column_repair();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_parallel_mix
+  wait (dispatch_ready);
+  if (test_name == "serial_parallel_mix") begin
+    test_serial_parallel_mix();
     dispatch_done = 1'b1;
   end
 end
