@@ -169,6 +169,7 @@
 #define RL_VERDICT_UNREPAIRABLE 3u
 #define RL_VERDICT_INCOMPLETE   4u
 #define RL_VERDICT_FAIL         5u
+#define RL_VERDICT_UNCONFIRMED  6u
 
 /* TAP */
 #define RL_TAP_IR_IDCODE     0x1u

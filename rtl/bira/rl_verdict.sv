@@ -11,6 +11,7 @@ module rl_verdict
     input logic [NUM_MEM-1:0] lane_tested,
     input logic [NUM_MEM-1:0] lane_incomplete,
     input logic [NUM_MEM-1:0] mem_fail,
+    input logic [NUM_MEM-1:0] mem_suspect,
     rl_bira_if.verdict bira,
     output verdict_e [NUM_MEM-1:0] verdict
 );
@@ -26,8 +27,11 @@ module rl_verdict
         verdict_next[mem] = VERDICT_INCOMPLETE;
       end else if (!mem_fail[mem]) begin
         verdict_next[mem] = VERDICT_PASS;
+      end else if (HAS_BIRA && bira.analyzed[mem] && !bira.repairable[mem]) begin
+        verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (HAS_BIRA && bira.analyzed[mem]) begin
-        verdict_next[mem] = bira.repairable[mem] ? VERDICT_REPAIRABLE : VERDICT_UNREPAIRABLE;
+        // The analysis never saw the suspect reads of a serial memory
+        verdict_next[mem] = mem_suspect[mem] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
       end else begin
         // A failing memory reads as FAIL until its analysis ends
         verdict_next[mem] = VERDICT_FAIL;

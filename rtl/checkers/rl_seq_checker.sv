@@ -74,6 +74,20 @@ module rl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       op.valid |-> WIDTH_W'(op.bit_pos) < width_limit);
 
+  // A pass locates only after a write element, and uniform on every lane means uniform
+  // on muxed lanes too
+  no_locating_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op.valid && op.element == '0 |-> !op.locating && !op.locating_muxed);
+
+  locating_muxed_wider :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op.valid && op.locating |-> op.locating_muxed);
+
+  locating_needs_uniform :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op.valid && op.locating_muxed |-> op.background.kind != BG_BIT_INDEX);
+
   // Busy and done
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);

@@ -246,6 +246,8 @@ package rl_pkg;
     logic              advance;
     logic              after_write;
     logic              no_write;
+    logic              locating;
+    logic              locating_muxed;
     logic [ELEM_W-1:0] element;
     logic [OPIX_W-1:0] op_index;
     bg_t               background;
@@ -345,7 +347,8 @@ package rl_pkg;
     VERDICT_REPAIRABLE   = 3'd2,
     VERDICT_UNREPAIRABLE = 3'd3,
     VERDICT_INCOMPLETE   = 3'd4,
-    VERDICT_FAIL         = 3'd5
+    VERDICT_FAIL         = 3'd5,
+    VERDICT_UNCONFIRMED  = 3'd6
   } verdict_e;
 
   // Commands

@@ -25,6 +25,20 @@ module rl_ora
     output logic [RECORD_W-1:0] rec_data
 );
 
+  // Widest failing vector of a lane, a serial lane counting one bit
+  function automatic int widest_lane();
+    int widest;
+    widest = 1;
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      if (!MEM_TABLE[mem].serial && int'(MEM_TABLE[mem].width) > widest) begin
+        widest = int'(MEM_TABLE[mem].width);
+      end
+    end
+    return widest;
+  endfunction
+
+  localparam int ARB_W = widest_lane();
+
   // Slot pipeline
   logic [NUM_SLOT-1:0] slot_read;
   slot_info_t [NUM_SLOT-1:0] slot_issue;
@@ -35,7 +49,11 @@ module rl_ora
   // Lanes
   logic [NUM_MEM-1:0] available;
   logic [NUM_MEM-1:0] available_second;
-  fail_read_t [NUM_MEM-1:0] head;
+  read_info_t [NUM_MEM-1:0] head_info;
+  logic [NUM_MEM-1:0][ARB_W-1:0] head_fail;
+  logic [NUM_MEM-1:0][RETEST_W-1:0] head_received;
+  logic [NUM_MEM-1:0][ARB_W-1:0] head_read_fail;
+  logic [NUM_MEM-1:0][COUNT_W-1:0][ARB_W-1:0] head_retest_fail;
   logic [NUM_MEM-1:0] take;
   logic [NUM_MEM-1:0] free;
 
@@ -62,6 +80,9 @@ module rl_ora
       slot_issue[slot].element = slots.op[slot].element;
       slot_issue[slot].op_index = slots.op[slot].op_index;
       slot_issue[slot].second = slots.op[slot].second;
+      slot_issue[slot].after_write = slots.op[slot].after_write;
+      slot_issue[slot].locating = slots.op[slot].locating;
+      slot_issue[slot].locating_muxed = slots.op[slot].locating_muxed;
     end
   end
 
@@ -89,7 +110,8 @@ module rl_ora
   for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_lane
     rl_ora_lane #(
         .CFG(MEM_TABLE[mem]),
-        .NUM_SLOT(NUM_SLOT)
+        .NUM_SLOT(NUM_SLOT),
+        .ARB_W(ARB_W)
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
@@ -104,11 +126,16 @@ module rl_ora
         .result_valid(result.result_valid[mem]),
         .result_fail(result.result_fail[mem]),
         .mem_fail(log.mem_fail[mem]),
+        .mem_suspect(log.mem_suspect[mem]),
         .lane_hold(result.lane_hold[mem]),
         .lane_idle(result.lane_idle[mem]),
         .available(available[mem]),
         .available_second(available_second[mem]),
-        .head(head[mem]),
+        .head_info(head_info[mem]),
+        .head_fail(head_fail[mem]),
+        .head_received(head_received[mem]),
+        .head_read_fail(head_read_fail[mem]),
+        .head_retest_fail(head_retest_fail[mem]),
         .take(take[mem]),
         .free(free[mem]),
         .compare_fail_count(compare_fail_count[mem]),
@@ -121,14 +148,19 @@ module rl_ora
 
   // Events and per-bit records
   rl_ora_arb #(
-      .NUM_MEM  (NUM_MEM),
-      .MEM_TABLE(MEM_TABLE)
+      .NUM_MEM(NUM_MEM),
+      .MEM_TABLE(MEM_TABLE),
+      .ARB_W(ARB_W)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
       .available(available),
       .available_second(available_second),
-      .head(head),
+      .head_info(head_info),
+      .head_fail(head_fail),
+      .head_received(head_received),
+      .head_read_fail(head_read_fail),
+      .head_retest_fail(head_retest_fail),
       .take(take),
       .free(free),
       .event_valid(events.valid),

@@ -5,17 +5,22 @@ module rl_ora_arb
   import rl_ora_pkg::*;
 #(
     parameter int NUM_MEM = DEFAULT_NUM_MEM,
-    parameter mem_cfg_t [NUM_MEM-1:0] MEM_TABLE = DEFAULT_MEM_TABLE[NUM_MEM-1:0]
+    parameter mem_cfg_t [NUM_MEM-1:0] MEM_TABLE = DEFAULT_MEM_TABLE[NUM_MEM-1:0],
+    parameter int ARB_W = DATA_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // Lane queue heads
-    input  logic       [NUM_MEM-1:0] available,
-    input  logic       [NUM_MEM-1:0] available_second,
-    input  fail_read_t [NUM_MEM-1:0] head,
-    output logic       [NUM_MEM-1:0] take,
-    output logic       [NUM_MEM-1:0] free,
+    input  logic       [NUM_MEM-1:0]                          available,
+    input  logic       [NUM_MEM-1:0]                          available_second,
+    input  read_info_t [NUM_MEM-1:0]                          head_info,
+    input  logic       [NUM_MEM-1:0][   ARB_W-1:0]            head_fail,
+    input  logic       [NUM_MEM-1:0][RETEST_W-1:0]            head_received,
+    input  logic       [NUM_MEM-1:0][   ARB_W-1:0]            head_read_fail,
+    input  logic       [NUM_MEM-1:0][ COUNT_W-1:0][ARB_W-1:0] head_retest_fail,
+    output logic       [NUM_MEM-1:0]                          take,
+    output logic       [NUM_MEM-1:0]                          free,
 
     // Fail events
     output logic        event_valid,
@@ -31,6 +36,21 @@ module rl_ora_arb
   localparam int LANE_W = (NUM_MEM > 1) ? $clog2(NUM_MEM) : 1;
 
   typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [ARB_W-1:0] arb_bits_t;
+
+  // Failing read taken from a lane queue head. A serial read holds its located bit in the
+  // position field and bit 0 of the vectors.
+  typedef struct packed {
+    read_info_t                    info;
+    arb_bits_t                     fail;
+    logic [RETEST_W-1:0]           received;
+    arb_bits_t                     read_fail;
+    logic [COUNT_W-1:0][ARB_W-1:0] retest_fail;
+  } fail_read_t;
+
+  if (ARB_W > DATA_W) begin : g_width_check
+    $error("the arbiter is wider than the data bus");
+  end
 
   // Grant stage
   logic [NUM_MEM-1:0] request;
@@ -52,8 +72,8 @@ module rl_ora_arb
   logic load_ready;
 
   // Event stage
-  logic [DATA_W-1:0] first_bit;
-  logic [DATA_W-1:0] second_bit;
+  arb_bits_t first_bit;
+  arb_bits_t second_bit;
   logic [BIT_W-1:0] first_index;
   logic [BIT_W-1:0] second_index;
   logic [ADDR_W-1:0] column_mask;
@@ -71,17 +91,14 @@ module rl_ora_arb
   logic expand_valid;
   logic expand_last;
   lane_t expand_lane;
-  logic [DATA_W-1:0] remaining;
-  // The slot and serial position of a read are not record fields
-  /* verilator lint_off UNUSEDSIGNAL */
+  arb_bits_t remaining;
   read_info_t expand_info;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RETEST_W-1:0] expand_received;
-  logic [DATA_W-1:0] expand_read_fail;
-  logic [COUNT_W-1:0][DATA_W-1:0] expand_retest_fail;
+  arb_bits_t expand_read_fail;
+  logic [COUNT_W-1:0][ARB_W-1:0] expand_retest_fail;
   logic expand_ready;
   logic expand_fire;
-  logic [DATA_W-1:0] pick_bit;
+  arb_bits_t pick_bit;
   logic [BIT_W-1:0] pick_index;
   logic pick_read_fail;
   logic [COUNT_W-1:0] pick_retests;
@@ -149,16 +166,20 @@ module rl_ora_arb
   always_ff @(posedge clk) begin
     if (grant_valid && load_ready) begin
       load_lane <= grant_held;
-      load_read <= head[grant_held];
-      load_mux  <= MEM_TABLE[grant_held].mux_log2;
+      load_read.info <= head_info[grant_held];
+      load_read.fail <= head_fail[grant_held];
+      load_read.received <= head_received[grant_held];
+      load_read.read_fail <= head_read_fail[grant_held];
+      load_read.retest_fail <= head_retest_fail[grant_held];
+      load_mux <= MEM_TABLE[grant_held].mux_log2;
     end
   end
 
   // Find the first two failing bits for the event
-  assign first_bit = lowest_one(load_read.fail);
-  assign second_bit = second_one(load_read.fail);
-  assign first_index = one_hot_index(first_bit);
-  assign second_index = one_hot_index(second_bit);
+  assign first_bit = ARB_W'(lowest_one(DATA_W'(load_read.fail)));
+  assign second_bit = ARB_W'(second_one(DATA_W'(load_read.fail)));
+  assign first_index = one_hot_index(DATA_W'(first_bit)) | load_read.info.position;
+  assign second_index = one_hot_index(DATA_W'(second_bit));
   assign column_mask = ~(ADDR_W'('1) << load_mux);
   assign column_address = PHYS_COL_W'(load_read.info.address & column_mask);
 
@@ -170,7 +191,7 @@ module rl_ora_arb
     event_next.bit_count = 2'd1;
     if (|second_bit) begin
       event_next.column_second = (PHYS_COL_W'(second_index) << load_mux) | column_address;
-      event_next.bit_count = three_or_more(load_read.fail) ? 2'd3 : 2'd2;
+      event_next.bit_count = three_or_more(DATA_W'(load_read.fail)) ? 2'd3 : 2'd2;
     end
   end
 
@@ -214,7 +235,7 @@ module rl_ora_arb
       expand_valid <= event_advance;
       expand_last  <= event_single;
     end else if (expand_fire) begin
-      expand_last <= !three_or_more(remaining);
+      expand_last <= !three_or_more(DATA_W'(remaining));
     end
   end
 
@@ -222,9 +243,9 @@ module rl_ora_arb
     if (event_advance && expand_ready) begin
       expand_lane <= event_lane;
       expand_info <= event_read.info;
-      expand_received <= event_read.retest_result.received;
-      expand_read_fail <= event_read.retest_result.read_fail;
-      expand_retest_fail <= event_read.retest_result.retest_fail;
+      expand_received <= event_read.received;
+      expand_read_fail <= event_read.read_fail;
+      expand_retest_fail <= event_read.retest_fail;
       remaining <= event_read.fail;
     end else if (expand_fire) begin
       remaining <= remaining & ~pick_bit;
@@ -232,8 +253,8 @@ module rl_ora_arb
   end
 
   // Encode the picked bit and its retest results
-  assign pick_bit = lowest_one(remaining);
-  assign pick_index = one_hot_index(pick_bit);
+  assign pick_bit = ARB_W'(lowest_one(DATA_W'(remaining)));
+  assign pick_index = one_hot_index(DATA_W'(pick_bit)) | expand_info.position;
   assign pick_read_fail = |(pick_bit & expand_read_fail);
 
   always_comb begin

@@ -5,7 +5,8 @@ module rl_ora_lane
   import rl_ora_pkg::*;
 #(
     parameter mem_cfg_t CFG = DEFAULT_MEM_TABLE[0],
-    parameter int NUM_SLOT = DEFAULT_NUM_SLOT
+    parameter int NUM_SLOT = DEFAULT_NUM_SLOT,
+    parameter int ARB_W = DATA_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,15 +33,20 @@ module rl_ora_lane
     output logic result_valid,
     output logic result_fail,
     output logic mem_fail,
+    output logic mem_suspect,
     output logic lane_hold,
     output logic lane_idle,
 
     // Queue head to the arbiter
-    output logic       available,
-    output logic       available_second,
-    output fail_read_t head,
-    input  logic       take,
-    input  logic       free,
+    output logic                                 available,
+    output logic                                 available_second,
+    output read_info_t                           head_info,
+    output logic       [   ARB_W-1:0]            head_fail,
+    output logic       [RETEST_W-1:0]            head_received,
+    output logic       [   ARB_W-1:0]            head_read_fail,
+    output logic       [ COUNT_W-1:0][ARB_W-1:0] head_retest_fail,
+    input  logic                                 take,
+    input  logic                                 free,
 
     // Checker taps
     output logic [BIT_W-1:0] compare_fail_count,
@@ -53,6 +59,7 @@ module rl_ora_lane
   localparam int LANE_W = CFG.serial ? 1 : int'(CFG.width);
   localparam logic [MUX_LOG2_W-1:0] MUX_LOG2 = CFG.mux_log2;
   localparam logic [BIT_W-1:0] TOP_BIT = BIT_W'(CFG.width - 1'b1);
+  localparam logic [BIT_W-1:0] UNLOCATED_BIT = '1;
   localparam int DEPTH = LANE_QUEUE_DEPTH;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int LEVEL_W = $clog2(DEPTH + 2);
@@ -107,6 +114,7 @@ module rl_ora_lane
   lane_bits_t mismatch;
   logic mismatch_any;
   logic arrived_suspect;
+  logic [BIT_W-1:0] arrived_located;
 
   // Compare stage
   logic cmp_valid;
@@ -180,6 +188,10 @@ module rl_ora_lane
   logic result_push_ok;
   logic result_take;
   logic result_free;
+
+  if (LANE_W > ARB_W) begin : g_width_check
+    $error("the arbiter is narrower than the lane");
+  end
 
   if (HOLD_LEVEL < 1) begin : g_depth_check
     $error("LANE_QUEUE_DEPTH is too small for the hold window");
@@ -265,21 +277,44 @@ module rl_ora_lane
 
   assign mismatch_any = |mismatch;
 
-  // Mark later failing positions of a serial pass as suspect. A faulty cell corrupts the
-  // content that shifts through it, so only the first failing position of an element at one
-  // address is trusted.
+  // Locate serial reads. A read behind the write of its position sees the entry bit, so it
+  // is located there. Other reads are located by their pass, which is one element at one
+  // address. A locating pass names its first failing position, and its later failing
+  // positions are suspect under that same bit, because their contents have shifted through
+  // the faulty cell. Every failing read of any other pass is suspect under bit 255.
   if (CFG.serial) begin : g_serial_pass
+    logic by_pass;
+    logic locating;
     logic pass_valid;
     logic [ELEM_W-1:0] pass_element;
     logic [ADDR_W-1:0] pass_address;
     logic [BIT_W-1:0] pass_position;
     logic same_pass;
+    logic later_position;
     logic pass_start;
 
+    assign by_pass = !arrived_slot.after_write;
+    assign locating = (MUX_LOG2 != '0) ? arrived_slot.locating_muxed : arrived_slot.locating;
     assign same_pass = pass_valid && (pass_element == arrived_slot.element) &&
         (pass_address == arrived.address);
-    assign arrived_suspect = same_pass && (pass_position != arrived.position);
-    assign pass_start = stage_read[COLLAR_LAT-1] && !arrived.retest && mismatch_any && !same_pass;
+    assign later_position = same_pass && (pass_position != arrived.position);
+    assign arrived_suspect = by_pass && (!locating || later_position);
+
+    always_comb begin
+      if (!by_pass) begin
+        arrived_located = arrived.shift_right ? TOP_BIT : '0;
+      end else if (!locating) begin
+        arrived_located = UNLOCATED_BIT;
+      end else if (same_pass) begin
+        arrived_located = pass_position;
+      end else begin
+        arrived_located = arrived.position;
+      end
+    end
+
+    // Open a pass at its first failing position
+    assign pass_start = stage_read[COLLAR_LAT-1] && !arrived.retest && by_pass && locating &&
+        mismatch_any && !same_pass;
 
     always_ff @(posedge clk) begin
       if (!rst_n || run_clear) begin
@@ -298,6 +333,7 @@ module rl_ora_lane
     end
   end else begin : g_parallel_pass
     assign arrived_suspect = 1'b0;
+    assign arrived_located = '0;
   end
 
   // Register the compare
@@ -321,7 +357,7 @@ module rl_ora_lane
     cmp_info.background <= arrived.background;
     cmp_info.second <= arrived_slot.second;
     cmp_info.shift_right <= CFG.serial && arrived.shift_right;
-    cmp_info.position <= arrived.position;
+    cmp_info.position <= arrived_located;
     cmp_info.suspect <= arrived_suspect;
     cmp_info.retest_mode <= 1'b0;
   end
@@ -337,6 +373,17 @@ module rl_ora_lane
       mem_fail <= 1'b1;
     end else if (run_clear) begin
       mem_fail <= 1'b0;
+    end
+  end
+
+  // Flag a memory that had a suspect read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_suspect <= 1'b0;
+    end else if (stage_read[COLLAR_LAT-1] && mismatch_any && arrived_suspect) begin
+      mem_suspect <= 1'b1;
+    end else if (run_clear) begin
+      mem_suspect <= 1'b0;
     end
   end
 
@@ -510,7 +557,7 @@ module rl_ora_lane
     end
   end
 
-  // Keep the bit position of serial reads
+  // Keep the located bit of serial reads
   if (CFG.serial) begin : g_serial_queue
     logic [DEPTH-1:0][BIT_W-1:0] queue_position;
     logic [DEPTH-1:0] queue_shift_right;
@@ -573,21 +620,20 @@ module rl_ora_lane
   assign available_second = (untaken > LEVEL_W'(1));
 
   always_comb begin
-    head.info.address = queue_entry[take_ptr].address;
-    head.info.element = queue_entry[take_ptr].element;
-    head.info.op_index = queue_entry[take_ptr].op_index;
-    head.info.background = queue_entry[take_ptr].background;
-    head.info.second = queue_entry[take_ptr].second;
-    head.info.shift_right = head_shift_right;
-    head.info.position = head_position;
-    head.info.suspect = head_suspect;
-    head.info.retest_mode = queue_entry[take_ptr].retest_mode;
-    head.fail = DATA_W'(queue_fail[take_ptr]) << head_position;
-    head.retest_result.received = result_received[result_take_ptr];
-    head.retest_result.read_fail = DATA_W'(result_read_fail[result_take_ptr]) << head_position;
+    head_info.address = queue_entry[take_ptr].address;
+    head_info.element = queue_entry[take_ptr].element;
+    head_info.op_index = queue_entry[take_ptr].op_index;
+    head_info.background = queue_entry[take_ptr].background;
+    head_info.second = queue_entry[take_ptr].second;
+    head_info.shift_right = head_shift_right;
+    head_info.position = head_position;
+    head_info.suspect = head_suspect;
+    head_info.retest_mode = queue_entry[take_ptr].retest_mode;
+    head_fail = ARB_W'(queue_fail[take_ptr]);
+    head_received = result_received[result_take_ptr];
+    head_read_fail = ARB_W'(result_read_fail[result_take_ptr]);
     for (int plane = 0; plane < COUNT_W; plane++) begin
-      head.retest_result.retest_fail[plane] =
-          DATA_W'(result_count[result_take_ptr][plane]) << head_position;
+      head_retest_fail[plane] = ARB_W'(result_count[result_take_ptr][plane]);
     end
   end
 

@@ -11,6 +11,9 @@ package rl_ora_pkg;
     logic [ELEM_W-1:0] element;
     logic [OPIX_W-1:0] op_index;
     logic              second;
+    logic              after_write;
+    logic              locating;
+    logic              locating_muxed;
   } slot_info_t;
 
   // Context of one failing read
@@ -25,20 +28,6 @@ package rl_ora_pkg;
     logic              suspect;
     logic              retest_mode;
   } read_info_t;
-
-  // Retest results of one read at full data width
-  typedef struct packed {
-    logic [RETEST_W-1:0]            received;
-    logic [DATA_W-1:0]              read_fail;
-    logic [COUNT_W-1:0][DATA_W-1:0] retest_fail;
-  } retest_result_t;
-
-  // Failing read as the arbiter sees a lane queue head
-  typedef struct packed {
-    read_info_t        info;
-    logic [DATA_W-1:0] fail;
-    retest_result_t    retest_result;
-  } fail_read_t;
 
   // Inclusive prefix OR, log depth
   function automatic logic [DATA_W-1:0] prefix_any(logic [DATA_W-1:0] value);

@@ -77,6 +77,15 @@ module rl_seq
     return plan;
   endfunction
 
+  // Backgrounds that give every bit of a word one value, on every lane or with a column mux
+  function automatic logic uniform_any(bg_kind_e kind);
+    return (kind == BG_SOLID) || (kind == BG_ROW_STRIPE);
+  endfunction
+
+  function automatic logic uniform_muxed(bg_kind_e kind);
+    return uniform_any(kind) || (kind == BG_CHECKER) || (kind == BG_COL_STRIPE);
+  endfunction
+
   function automatic logic [OPIX_W-1:0] lowest_index(logic [OPS_PER_ELEM-1:0] mask);
     logic [OPIX_W-1:0] result;
     result = '0;
@@ -147,6 +156,19 @@ module rl_seq
   logic advance_pending;
   logic pausing;
   logic [PAUSE_W-1:0] pause_left;
+
+  // Shift direction of the last write element
+  logic plan_loaded;
+  logic write_seen;
+  logic write_right;
+  bg_kind_e write_background;
+  logic locating;
+  logic locating_muxed;
+  logic plan_writes;
+  logic write_seen_next;
+  logic write_right_next;
+  bg_kind_e write_background_next;
+  logic reverses;
 
   // Position after the current operation
   logic [OPS_PER_ELEM-1:0] later_mask;
@@ -230,6 +252,15 @@ module rl_seq
 
   assign at_program_end = (next_element >= program_length);
 
+  // Track the direction and background of the last element that wrote. A serial read pass
+  // locates a fault only when it shifts against that direction and both backgrounds are
+  // uniform on the lane. The element itself does not count.
+  assign plan_writes = plan_loaded && !plan.no_write;
+  assign write_seen_next = write_seen || plan_writes;
+  assign write_right_next = plan_writes ? plan.shift_right : write_right;
+  assign write_background_next = plan_writes ? plan.background.kind : write_background;
+  assign reverses = write_seen_next && (fetched_plan.shift_right != write_right_next);
+
   // Derive loop limits from the group
   assign depth_clamped = (max_depth > DEPTH_LIMIT) ? DEPTH_LIMIT : max_depth;
   assign width_used = serial ? max_width : WIDTH_W'(1);
@@ -312,6 +343,8 @@ module rl_seq
     access_op.advance = advance_pending;
     access_op.after_write = plan.write_before[op_index];
     access_op.no_write = plan.no_write;
+    access_op.locating = locating;
+    access_op.locating_muxed = locating_muxed;
     access_op.element = element;
     access_op.op_index = op_index;
     access_op.background = plan.background;
@@ -380,11 +413,20 @@ module rl_seq
       advance_pending <= 1'b0;
       pausing <= 1'b0;
       pause_left <= '0;
+      plan_loaded <= 1'b0;
+      write_seen <= 1'b0;
+      write_right <= 1'b0;
+      write_background <= BG_SOLID;
+      locating <= 1'b0;
+      locating_muxed <= 1'b0;
     end else if (start_accept) begin
       next_element <= '0;
       program_end <= 1'b0;
       pausing <= 1'b0;
       second_pending <= 1'b0;
+      plan_loaded <= 1'b0;
+      write_seen <= 1'b0;
+      write_right <= 1'b0;
     end else if (enter) begin
       if (at_program_end) begin
         program_end <= 1'b1;
@@ -392,7 +434,21 @@ module rl_seq
         plan <= fetched_plan;
         element <= next_element[ELEM_W-1:0];
         next_element <= next_element + 1'b1;
+        locating <= reverses && uniform_any(
+            fetched_plan.background.kind
+        ) && uniform_any(
+            write_background_next
+        );
+        locating_muxed <= reverses && uniform_muxed(
+            fetched_plan.background.kind
+        ) && uniform_muxed(
+            write_background_next
+        );
       end
+      plan_loaded <= !at_program_end;
+      write_seen <= write_seen_next;
+      write_right <= write_right_next;
+      write_background <= write_background_next;
       op_index <= lowest_index(fetched_plan.issue_mask);
       step <= '0;
       step_is_last <= (last_step == '0);

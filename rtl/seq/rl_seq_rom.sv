@@ -69,16 +69,18 @@ module rl_seq_rom
     endcase
   endfunction
 
-  // Select the program
+  // Select the program. Serial groups shift left in even elements and right in odd ones.
   always_comb begin
     case (program_select)
       PROG_MARCH_C: begin
         element = march_c(index);
-        length  = MARCH_C_LENGTH;
+        element.shift_right = index[0];
+        length = MARCH_C_LENGTH;
       end
       PROG_DIAG_RS: begin
         element = diag_rs(index);
-        length  = DIAG_RS_LENGTH;
+        element.shift_right = index[0];
+        length = DIAG_RS_LENGTH;
       end
       default: begin
         element = '0;

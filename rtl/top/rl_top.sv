@@ -261,6 +261,7 @@ module rl_top
       .lane_tested(lane_tested),
       .lane_incomplete(lane_incomplete),
       .mem_fail(log_bus.mem_fail),
+      .mem_suspect(log_bus.mem_suspect),
       .bira(bira_bus.verdict),
       .verdict(verdict)
   );
