@@ -795,7 +795,8 @@ the array during a run. Every read, retest reads included, loads the collar's co
 word read. Every write writes the copy shifted by one position and then keeps the written
 word as the copy, so a write that follows another write without a read in between shifts the
 word written before (at the first position of a write-first element this is the last word
-read or written at the previous address).
+read or written at the previous address). Core reset and soft reset clear the copy to 0,
+and otherwise it is kept from one run or command to the next.
 
 A faulty cell corrupts every content that is read out of it and shifted on. In a left-shift
 element that reads each position before writing it, the content of each bit moves through
