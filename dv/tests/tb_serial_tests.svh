@@ -34,12 +34,18 @@ endfunction
 
 // Three stuck cells in rows 1 to 3 of one physical column, so the column is a must-repair line
 function automatic void serial_stuck_cells(input int memory, input int column_address,
-                                           input int bit_index, input bit value,
-                                           ref serial_bit_map_t faulty);
+                                           input int bit_index, input bit value);
   for (int row = 1; row <= 3; row++) begin
     model_stuck(memory, serial_address(memory, row, column_address), bit_index, value);
-    faulty[serial_address(memory, row, column_address)] = bit_index;
   end
+endfunction
+
+// Faulty bit of each address of those three cells
+function automatic serial_bit_map_t serial_cell_map(input int memory, input int column_address,
+                                                    input int bit_index);
+  serial_bit_map_t faulty;
+  for (int row = 1; row <= 3; row++) faulty[serial_address(memory, row, column_address)] = bit_index;
+  return faulty;
 endfunction
 
 // Every record of the memory that is not suspect names the faulty bit of its address, in the
@@ -144,8 +150,10 @@ task automatic test_serial_stuck_sweep();
         faulty[m] = none;
         second_faulty[m] = none;
         if (offset >= half) continue;
-        serial_stuck_cells(m, columns_last, offset, 1'(value), faulty[m]);
-        serial_stuck_cells(m, 0, offset + half, 1'(value), second_faulty[m]);
+        serial_stuck_cells(m, columns_last, offset, 1'(value));
+        serial_stuck_cells(m, 0, offset + half, 1'(value));
+        faulty[m] = serial_cell_map(m, columns_last, offset);
+        second_faulty[m] = serial_cell_map(m, 0, offset + half);
         columns[m].push_back(serial_physical_column(m, columns_last, offset));
         columns[m].push_back(serial_physical_column(m, 0, offset + half));
       end
