@@ -13,22 +13,32 @@ Design
 
    * - Issue
      - Reason
-   * - Serial groups locate the wrong bit of a stuck cell
-     - In a serial pass every position shifts through the faulty cell, so the first failing
-       position of a pass is usually the bit at the shift end (W-1 for a left shift, 0 for a
-       right shift) or a neighbour of the fault, not the faulty bit. Later positions are marked
-       suspect and kept from rl_bira, but the located bit can still be wrong, so rl_bira may
-       spend a spare column on a good column and call the memory repairable, and with
-       DiagRSMarch a stuck bit in the middle of a word has been called unrepairable (probe on
-       a 16-bit serial memory). Locating the bit by combining a left and a right shift pass,
-       as the bidirectional serial interface allows, is not built.
+   * - Serial fault location not yet shown by the serial tests
+     - The built-in programs alternate the shift direction on serial groups, and the
+       comparator lanes locate serial failures by the pass rule of the specification
+       (entry bit after a write, first failing position of a locating pass, suspect records
+       under the pass bit or 255, verdict repairable unconfirmed after a suspect read). The
+       serial location tests (``serial_stuck_sweep``, ``serial_mid_word``,
+       ``serial_two_faults``, ``serial_log_volume``, ``serial_coupling``,
+       ``serial_intermittent``, ``serial_same_direction``, ``serial_column_repair``,
+       ``serial_parallel_mix``) had not finished a run against this RTL when it was
+       committed, so the issue stays open until they pass. The rule's own limits (two faulty
+       bits in a word, intra-word coupling, intermittent cells) are stated in the
+       specification.
    * - Defective spares are not remembered
      - A spare found defective is left out of that run's allocation only, so a later run may
        allocate it again.
    * - Size of the comparator lanes
-     - The 64 comparator lanes of the default build hold about 118,000 flops (count from the
-       declarations), above the planned 110,000 flops for the whole block. The fail arbiter is
-       built 144 bits wide whatever the lane widths are.
+     - The 64 comparator lanes of the default build hold 117,000 flops (Yosys count after
+       ``proc`` and ``opt`` of the flattened default build, not ``make synth``), above the
+       planned 110,000 flops for the whole block. Each lane already stores its failing
+       vectors at its own width (one bit for a serial lane), so the total follows the sum of
+       the lane widths. Per lane width bit it holds 12 queue entries, two retest holders and
+       two result-store entries of a read vector and three retest-count planes, and the
+       compare register. The fail arbiter is sized at the widest parallel lane (144 bits and
+       2,421 flops in the default build), and a serial read carries its located bit beside a
+       one-bit vector. The queue depth stays at the hold window (9 reads in flight plus the
+       hold level of 3).
    * - Reduced layout build is too large
      - The reduced build of ``syn/rl_pnr_top.sv`` (3 memories, 2 slots, 16 log entries,
        8 elements) synthesizes to 87,810 ASAP7 cells, past the 40,000-cell line for a single
