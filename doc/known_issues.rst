@@ -36,8 +36,9 @@ Design
        the lane widths. Per lane width bit it holds 12 queue entries, two retest holders and
        two result-store entries of a read vector and three retest-count planes, and the
        compare register. The fail arbiter is sized at the widest parallel lane (144 bits and
-       2,421 flops in the default build), and a serial read carries its located bit beside a
-       one-bit vector. The queue depth stays at the hold window (9 reads in flight plus the
+       2,421 flops in the default build, 721 flops instead of 2,377 in the reduced layout
+       build, whose widest parallel lane is 32 bits), and a serial read carries its located
+       bit beside a one-bit vector. The queue depth stays at the hold window (9 reads in flight plus the
        hold level of 3).
    * - Reduced layout build is too large
      - The reduced build of ``syn/rl_pnr_top.sv`` (3 memories, 2 slots, 16 log entries,
