@@ -13,7 +13,7 @@ Design
 
    * - Issue
      - Reason
-   * - Serial fault location not yet shown by the serial tests
+   * - Serial fault location, one serial test failing
      - The built-in programs alternate the shift direction on serial groups, and the
        comparator lanes locate serial failures by the pass rule of the specification
        (entry bit after a write, first failing position of a locating pass, suspect records
