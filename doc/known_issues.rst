@@ -43,6 +43,12 @@ Checks not yet run or not yet passing
 
    * - Check
      - State
+   * - Serial fault location tests
+     - Not run. ``serial_stuck_sweep``, ``serial_mid_word``, ``serial_two_faults``,
+       ``serial_log_volume``, ``serial_coupling``, ``serial_intermittent``,
+       ``serial_same_direction``, ``serial_column_repair`` and ``serial_parallel_mix`` are in
+       the test list, but the build of the mixed testbench that holds them did not finish on
+       the loaded machine, so they have not been run against the RTL or the model.
    * - ``make synth`` at full size
      - Not measured. The full-size synthesis did not finish within the working time
        available (ABC mapping of the default build runs for more than an hour here).
