@@ -15,14 +15,15 @@ lint:
 elab:
 	@bash scripts/elab.sh $(BUILDS)
 
+# Tests run on coverage builds, so that make coverage reuses their results
 test:
-	@python3 dv/run/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS)
+	@python3 dv/run/run_tests.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS) --coverage
 
 formal:
 	@bash scripts/formal.sh
 
 coverage:
-	@python3 dv/run/run_tests.py --build-dir $(BUILD_DIR)/cov --jobs $(JOBS) --coverage
+	@python3 scripts/coverage.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS)
 
 mutants:
 	@python3 scripts/mutants.py --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)

@@ -3,10 +3,13 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -23,8 +26,17 @@ CONFIGS = {
     "notap": ["CFG_MIXED", "RL_NO_TAP"],
 }
 
-# Make options of every build: compile each generated file on its own
-MAKE_FLAGS = "VM_PARALLEL_BUILDS=1 OPT_FAST=-O2 OPT_SLOW=-O1"
+# Number of C++ compile groups per configuration. The 64-memory builds produce about 70 MB
+# of C++, so they are split into enough groups to compile side by side.
+OUTPUT_GROUPS = {"many": 16, "default": 16}
+SMALL_OUTPUT_GROUPS = 4
+
+# C++ optimization: -O1 compiles the large generated functions far faster than -O2, and the
+# longest tests run at nearly the same speed
+MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Coverage collected by the coverage builds: lines, branches and the named cover points
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
 LOG_SOURCES = [
     "rtl/common/rl_pkg.sv", "rtl/ora/rl_ora_log.sv", "rtl/checkers/rl_ora_log_checker.sv",
@@ -50,6 +62,55 @@ TB_FILES = [
     "dv/tb/tb_stream_sink.sv",
 ]
 
+COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
+
+# Files whose content decides whether a finished suite run is still current
+STAMP_FOLDERS = ["rtl", "dv", "lint"]
+
+
+class JobServer:
+    """Share one pool of job slots between the C++ compiles and the test runs.
+
+    The pool is a GNU make jobserver on a named pipe, so every make of every configuration
+    takes its compile jobs from the same slots as the tests do."""
+
+    def __init__(self, folder, jobs):
+        self.path = Path(folder) / "jobserver.fifo"
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.handle = os.open(self.path, os.O_RDWR)
+        os.write(self.handle, b"+" * jobs)
+        self.lock = threading.Lock()
+
+    def acquire(self):
+        while True:
+            try:
+                token = os.read(self.handle, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        os.write(self.handle, token)
+
+    def make_environment(self):
+        # A make started here holds one implicit slot, bought with a token by its caller
+        return dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.handle)
+        self.path.unlink(missing_ok=True)
+
+
+def run_measured(command, **options):
+    """Run a command and return its exit code and the CPU seconds of it and its children."""
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
 
 def rtl_sources(override):
     """Return the file-list arguments of the default RTL build."""
@@ -70,6 +131,13 @@ def model_sources(model_dir):
     files = sorted(Path(model_dir).glob("*.sv"))
     packages = [p for p in files if p.name.endswith("_pkg.sv")]
     return [str(p) for p in packages + [p for p in files if p not in packages]]
+
+
+def cover_sources():
+    if not COVER_LIST.exists():
+        return []
+    names = [l.split("#", 1)[0].strip() for l in COVER_LIST.read_text().splitlines()]
+    return [str(ROOT / n) for n in names if n]
 
 
 def read_tests(path):
@@ -96,33 +164,53 @@ def read_known(path):
     return known
 
 
-def unit_command(config, out, jobs):
+def input_digest(args):
+    """Hash every source, list and option that a suite run depends on."""
+    digest = hashlib.sha256()
+    for folder in STAMP_FOLDERS:
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode())
+                digest.update(path.read_bytes())
+    for extra in (args.list, args.known):
+        if Path(extra).exists():
+            digest.update(Path(extra).read_bytes())
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+    digest.update(version.stdout.encode())
+    digest.update(" ".join(MAKE_OPTIONS + COVERAGE_OPTIONS).encode())
+    digest.update(json.dumps(OUTPUT_GROUPS, sort_keys=True).encode())
+    return digest.hexdigest()
+
+
+def build_folder(args, config):
+    return Path(args.build_dir) / (f"{config}_cov" if args.coverage else config)
+
+
+def unit_command(config, out, args):
     top, sources, parameters = UNITS[config]
-    return [
-        "verilator", "--binary", "--timing", "--assert", "--top-module", top,
-        "-Mdir", str(out), "-j", str(jobs), "-o", "Vtb_top",
-        "-MAKEFLAGS", MAKE_FLAGS,
-    ] + parameters + [str(ROOT / f) for f in sources]
-
-
-def build(config, args, jobs):
-    out = Path(args.build_dir) / config
-    out.mkdir(parents=True, exist_ok=True)
-    if config in UNITS:
-        return run_build(config, unit_command(config, out, jobs), out)
     command = [
-        "verilator", "--binary", "--timing", "--assert",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--top-module", top,
+        "-Mdir", str(out), "-o", "Vtb_top", "--output-groups", str(SMALL_OUTPUT_GROUPS),
+    ]
+    if args.coverage:
+        command += COVERAGE_OPTIONS
+    return command + parameters + [str(ROOT / f) for f in sources]
+
+
+def top_command(config, out, args):
+    groups = OUTPUT_GROUPS.get(config, SMALL_OUTPUT_GROUPS)
+    command = [
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "--x-initial", "unique", "--x-assign", "unique",
         "--timescale", "1ns/1ps", "--top-module", "tb_top",
-        "-Mdir", str(out), "-j", str(jobs), "-o", "Vtb_top",
-        "-MAKEFLAGS", MAKE_FLAGS,
+        "-Mdir", str(out), "-o", "Vtb_top", "--output-groups", str(groups),
     ]
     if args.include_first:
         command.append(f"+incdir+{args.include_first}")
     command += [f"+incdir+{ROOT / 'dv' / 'tb'}", f"+incdir+{ROOT / 'dv' / 'tests'}"]
     command += [f"+define+{name}" for name in CONFIGS[config]]
     if args.coverage:
-        command += ["--coverage"]
+        command += COVERAGE_OPTIONS
     for waivers in (ROOT / "lint" / "verilator_waivers.vlt", ROOT / "dv" / "tb" / "tb_config.vlt"):
         if waivers.exists():
             command.append(str(waivers))
@@ -131,16 +219,36 @@ def build(config, args, jobs):
     command += model_sources(args.model_dir)
     command += [str(ROOT / f) for f in TB_FILES[1:]]
     command.append(str(ROOT / "dv" / "tb" / "tb_top.sv"))
-    return run_build(config, command, out)
+    if args.coverage:
+        command += cover_sources()
+    return command
 
 
-def run_build(config, command, out):
-    start = time.time()
+def build(config, args, jobs):
+    """Verilate one configuration, then compile it with slots from the shared pool."""
+    out = build_folder(args, config)
+    out.mkdir(parents=True, exist_ok=True)
+    command = unit_command(config, out, args) if config in UNITS else top_command(config, out, args)
     log = out / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    ok = result.returncode == 0 and (out / "Vtb_top").exists()
-    print(f"build {config}: {'ok' if ok else 'FAILED'} ({time.time() - start:.0f} s)", flush=True)
+    start = time.time()
+    compile_cpu = 0.0
+    token = jobs.acquire()
+    try:
+        with open(log, "w") as handle:
+            code, _ = run_measured(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            verilated = time.time()
+            if code == 0:
+                handle.flush()
+                code, compile_cpu = run_measured(
+                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + MAKE_OPTIONS,
+                    stdout=handle, stderr=subprocess.STDOUT, env=jobs.make_environment())
+    finally:
+        jobs.release(token)
+    ok = code == 0 and (out / "Vtb_top").exists()
+    done = time.time()
+    print(f"build {config}: {'ok' if ok else 'FAILED'} ({done - start:.0f} s: verilate "
+          f"{verilated - start:.0f} s, compile {done - verilated:.0f} s using "
+          f"{compile_cpu:.0f} CPU s)", flush=True)
     if not ok:
         lines = log.read_text(errors="replace").splitlines()
         errors = [l for l in lines if "%Error" in l or "error:" in l][:10]
@@ -149,24 +257,30 @@ def run_build(config, command, out):
     return ok
 
 
-def run_one(test, args):
+def run_one(test, args, jobs):
     name, config, seed, plusargs = test
-    binary = Path(args.build_dir) / config / "Vtb_top"
+    binary = build_folder(args, config) / "Vtb_top"
     logs = Path(args.build_dir) / "logs"
     log = logs / f"{name}.{config}.{seed}.log"
     command = [str(binary), f"+TEST={name}", f"+SEED={seed}", f"+seed={seed}",
                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
     if args.coverage:
-        command.append(f"+verilator+coverage+file+{logs}/{name}.{config}.{seed}.dat")
+        data = Path(args.build_dir) / "coverage" / f"{name}.{config}.{seed}.dat"
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
+    token = jobs.acquire()
     start = time.time()
-    with open(log, "w") as handle:
-        try:
-            code = subprocess.run(command, cwd=logs, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-            note = ""
-        except subprocess.TimeoutExpired:
-            code = -1
-            note = f"\nrun_tests: killed after {args.timeout} s\n"
+    try:
+        with open(log, "w") as handle:
+            try:
+                code = subprocess.run(command, cwd=logs, stdout=handle, stderr=subprocess.STDOUT,
+                                      timeout=args.timeout).returncode
+                note = ""
+            except subprocess.TimeoutExpired:
+                code = -1
+                note = f"\nrun_tests: killed after {args.timeout} s\n"
+    finally:
+        jobs.release(token)
     text = log.read_text(errors="replace") + note
     elapsed = time.time() - start
     if config in UNITS:
@@ -187,10 +301,30 @@ def run_one(test, args):
     return name, config, seed, False, reason, elapsed, worst
 
 
+def merge_coverage(args, results):
+    """Merge the coverage data of the tests that ran into one file."""
+    folder = Path(args.build_dir) / "coverage"
+    data = [folder / f"{name}.{config}.{seed}.dat" for name, config, seed, *_ in results]
+    missing = [str(p.name) for p in data if not p.exists()]
+    present = [str(p) for p in data if p.exists()]
+    merged = Path(args.build_dir) / "coverage.dat"
+    merged.unlink(missing_ok=True)
+    if present:
+        result = subprocess.run(["verilator_coverage", "--write", str(merged)] + present,
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            print(f"coverage merge FAILED: {result.stderr.strip()}")
+            return False
+    print(f"coverage: merged {len(present)} data files into {merged}"
+          + (f", {len(missing)} missing ({', '.join(missing[:5])})" if missing else ""))
+    return not missing and merged.exists()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.environ.get("RL_BUILD_DIR", ROOT / "build" / "sim"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="job slots shared by the C++ compiles and the tests")
     parser.add_argument("--list", default=ROOT / "dv" / "tests" / "test_list.txt")
     parser.add_argument("--known", default=ROOT / "dv" / "tests" / "known_failures.txt")
     parser.add_argument("--model-dir", default=ROOT / "dv" / "model")
@@ -199,52 +333,63 @@ def main():
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
     parser.add_argument("--config", default="", help="run only this configuration")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage and keep the data")
     args = parser.parse_args()
     # Tests run inside the log folder, so every build path must be absolute
     args.build_dir = Path(args.build_dir).resolve()
+    wall_start = time.time()
 
+    whole_suite = not args.filter and not args.config and not args.rtl_list \
+        and not args.include_first
     tests = [t for t in read_tests(args.list)
              if re.search(args.filter, t[0]) and (not args.config or t[1] == args.config)]
     known = read_known(args.known)
     (Path(args.build_dir) / "logs").mkdir(parents=True, exist_ok=True)
+    (Path(args.build_dir) / "coverage").mkdir(parents=True, exist_ok=True)
+    stamp = Path(args.build_dir) / "suite.json"
+    stamp.unlink(missing_ok=True)
+    digest = input_digest(args) if args.coverage and whole_suite else ""
 
-    # Build each configuration once, and start its tests as soon as it is built
-    configs = sorted({t[1] for t in tests})
-    print(f"building {', '.join(configs)}", flush=True)
-    # Compile each generated file on its own: a one-job Verilator build otherwise compiles
-    # everything as one translation unit, which takes far longer and far more memory
-    per_build = max(2, 2 * args.jobs // max(1, len(configs)))
+    # Build every configuration at once, and start its tests as soon as it is built
+    configs = sorted({t[1] for t in tests},
+                     key=lambda c: (-OUTPUT_GROUPS.get(c, 0), c))
+    print(f"building {', '.join(configs)} with {args.jobs} job slots"
+          + (", coverage on" if args.coverage else ""), flush=True)
+    jobs = JobServer(args.build_dir, max(1, args.jobs))
     results = []
     count = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        builds = {builders.submit(build, c, args, per_build): c for c in configs}
-        pending = set(builds)
-        submitted = 0
-        while pending:
-            done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                if future in builds:
-                    config = builds[future]
-                    for test in (t for t in tests if t[1] == config):
-                        if future.result():
-                            pending.add(runners.submit(run_one, test, args))
-                            submitted += 1
-                        else:
-                            name, _, seed, _ = test
-                            results.append(
-                                (name, config, seed, False, f"build {config} failed", 0.0, []))
-                    continue
-                result = future.result()
-                name, config, seed, passed, reason, elapsed, _ = result
-                count += 1
-                state = "PASS" if passed else "FAIL"
-                detail = "" if passed else f": {reason}"
-                print(f"[{count}/{submitted}] {state} {name} {config} seed {seed} "
-                      f"({elapsed:.1f} s){detail}", flush=True)
-                results.append(result)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as builders, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runners:
+            builds = {builders.submit(build, c, args, jobs): c for c in configs}
+            pending = set(builds)
+            submitted = 0
+            while pending:
+                done, pending = concurrent.futures.wait(
+                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    if future in builds:
+                        config = builds[future]
+                        for test in (t for t in tests if t[1] == config):
+                            if future.result():
+                                pending.add(runners.submit(run_one, test, args, jobs))
+                                submitted += 1
+                            else:
+                                name, _, seed, _ = test
+                                results.append(
+                                    (name, config, seed, False, f"build {config} failed", 0.0, []))
+                        continue
+                    result = future.result()
+                    name, config, seed, passed, reason, elapsed, _ = result
+                    count += 1
+                    state = "PASS" if passed else "FAIL"
+                    detail = "" if passed else f": {reason}"
+                    print(f"[{count}/{submitted}] {state} {name} {config} seed {seed} "
+                          f"({elapsed:.1f} s){detail}", flush=True)
+                    results.append(result)
+    finally:
+        jobs.close()
 
     # Summary
     worst = [w for r in results for w in r[6]]
@@ -261,13 +406,21 @@ def main():
             print(f"failed ({tag}): {name} {config} seed {seed}: {reason}")
         elif name in known or f"{name}:{config}" in known:
             print(f"listed as known failure but passed: {name} {config} seed {seed}")
+    complete = True
     if args.coverage:
-        data = sorted(str(p) for p in (Path(args.build_dir) / "logs").glob("*.dat"))
-        if data:
-            subprocess.run(["verilator_coverage", "--write",
-                            str(Path(args.build_dir) / "coverage.dat")] + data, check=False)
+        complete = merge_coverage(args, results)
     passed = sum(1 for r in results if r[3])
+    longest = sorted(results, key=lambda r: -r[5])[:3]
+    print("longest tests: " + ", ".join(f"{r[0]} {r[1]} {r[5]:.0f} s" for r in longest))
+    print(f"wall time {time.time() - wall_start:.0f} s")
     print(f"{passed} passed, {len(results) - passed} failed")
+
+    # Record a whole-suite coverage run so that the coverage report can reuse it
+    if digest:
+        stamp.write_text(json.dumps({
+            "inputs": digest, "complete": complete, "passed": passed,
+            "failed": len(results) - passed, "unexpected": unexpected, "tests": len(results),
+        }, indent=1) + "\n")
     return 1 if unexpected else 0
 
 

@@ -60,17 +60,19 @@ The interface is specified in `doc/interface.rst`, the review of the plan is in
 ## Running the checks
 
 The checks need Verilator 5, slang, Yosys with read_slang and SymbiYosys. CI runs
-`bash .ci/run`, which installs the system packages it uses and then runs the check command:
+`bash .ci/run`, which installs the system packages it uses and then runs the check command
+one target at a time, printing the time of each, and fails if any target fails:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, checkers included. Waivers are in `lint/verilator_waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed` |
+| `make test` | builds each testbench configuration and unit testbench with Verilator, with line, branch and cover-point coverage, and runs `dv/tests/test_list.txt`; ends with `N passed, N failed`. The C++ of every build is compiled in groups that share `JOBS` job slots with the running tests |
+| `make coverage` | line and branch coverage of `rtl/` (checkers left out) over the whole suite, and every cover point of `dv/cover/` by name; fails below 90% of lines or of branches or on a missed cover point. It reuses the data of the last `make test` when no source has changed since, and runs the suite otherwise. Exclusions are in `dv/cover/exclusions.txt`, each with its reason, and the holes are listed in `build/sim/coverage_report.txt` |
 | `make formal` | SymbiYosys proofs (not in CI yet, see below) |
 | `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
 | `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
