@@ -60,7 +60,25 @@ Checks not yet run or not yet passing
        the rejection proof is bounded at depth 16, and the budget proof and the deeper lane
        proofs did not finish within the per-task limit on a loaded machine.
    * - ``make coverage``
-     - Not measured against the 90% line and branch target.
+     - Not measured. The flow is in place (tests run on coverage builds, cover points in
+       ``dv/cover/``, the report in ``scripts/coverage.py``), but no whole-suite run finished:
+       on a machine shared with other work (load average 45 to 50 on 8 cores, memory
+       exhausted) the C++ compile of the first configurations had not finished after 55
+       minutes. The line and branch figures and the cover-point hits are therefore unknown,
+       and the 90% targets are neither met nor known to be missed. The exclusions file is
+       empty.
+   * - Tests ``ucode_either_orders``, ``apply_status``, ``reset_mid_command``
+     - Written for cover points that the suite was expected to miss (either order with
+       address complement, ``NO_FUSE_IMAGE`` and ``VERIFY_FAIL``, core reset in a fuse read,
+       a chain shift, a TAP access and a waiting APB transfer). They pass a Verilator
+       lint-only elaboration of the ``mixed`` testbench but have not been run yet.
+   * - CI time
+     - Not measured. The compile is now split into 16 groups for the 64-memory
+       configurations and 4 for the others, at -O1, and every build and test takes its slots
+       from one job pool, but neither the old nor the new flow finished a clean build on the
+       loaded machine. The old flow's 64-memory build (8 groups at -O2, 8 jobs) ran for 95
+       minutes without finishing before it was stopped. The effect of -O1 on test run time
+       is not measured.
    * - Mutants
      - The table of 30 deliberate test bugs is drawn (``dv/mutants/mutants.tsv``) but the
        run is not in CI.

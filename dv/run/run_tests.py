@@ -31,8 +31,8 @@ CONFIGS = {
 OUTPUT_GROUPS = {"many": 16, "default": 16}
 SMALL_OUTPUT_GROUPS = 4
 
-# C++ optimization: -O1 compiles the large generated functions far faster than -O2, and the
-# longest tests run at nearly the same speed
+# C++ optimization: -O1 for the evaluation code and -O0 for the code that runs once, to keep
+# the compile of the large generated functions short
 MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Coverage collected by the coverage builds: lines, branches and the named cover points
@@ -81,7 +81,8 @@ class JobServer:
         os.mkfifo(self.path)
         self.handle = os.open(self.path, os.O_RDWR)
         os.write(self.handle, b"+" * jobs)
-        self.lock = threading.Lock()
+        self.turn = 0
+        self.turn_changed = threading.Condition()
 
     def acquire(self):
         while True:
@@ -91,6 +92,15 @@ class JobServer:
                 continue
             if token:
                 return token
+
+    def acquire_in_turn(self, turn):
+        """Take a slot only after every earlier turn has taken one."""
+        with self.turn_changed:
+            self.turn_changed.wait_for(lambda: self.turn == turn)
+            token = self.acquire()
+            self.turn += 1
+            self.turn_changed.notify_all()
+        return token
 
     def release(self, token):
         os.write(self.handle, token)
@@ -224,7 +234,7 @@ def top_command(config, out, args):
     return command
 
 
-def build(config, args, jobs):
+def build(config, turn, args, jobs):
     """Verilate one configuration, then compile it with slots from the shared pool."""
     out = build_folder(args, config)
     out.mkdir(parents=True, exist_ok=True)
@@ -232,7 +242,7 @@ def build(config, args, jobs):
     log = out / "build.log"
     start = time.time()
     compile_cpu = 0.0
-    token = jobs.acquire()
+    token = jobs.acquire_in_turn(turn)
     try:
         with open(log, "w") as handle:
             code, _ = run_measured(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -351,7 +361,8 @@ def main():
     stamp.unlink(missing_ok=True)
     digest = input_digest(args) if args.coverage and whole_suite else ""
 
-    # Build every configuration at once, and start its tests as soon as it is built
+    # Build every configuration at once, the largest first, and start its tests as soon as
+    # it is built
     configs = sorted({t[1] for t in tests},
                      key=lambda c: (-OUTPUT_GROUPS.get(c, 0), c))
     print(f"building {', '.join(configs)} with {args.jobs} job slots"
@@ -362,7 +373,8 @@ def main():
     try:
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as builders, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runners:
-            builds = {builders.submit(build, c, args, jobs): c for c in configs}
+            builds = {builders.submit(build, c, turn, args, jobs): c
+                      for turn, c in enumerate(configs)}
             pending = set(builds)
             submitted = 0
             while pending:

@@ -73,7 +73,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | builds each testbench configuration and unit testbench with Verilator, with line, branch and cover-point coverage, and runs `dv/tests/test_list.txt`; ends with `N passed, N failed`. The C++ of every build is compiled in groups that share `JOBS` job slots with the running tests |
 | `make coverage` | line and branch coverage of `rtl/` (checkers left out) over the whole suite, and every cover point of `dv/cover/` by name; fails below 90% of lines or of branches or on a missed cover point. It reuses the data of the last `make test` when no source has changed since, and runs the suite otherwise. Exclusions are in `dv/cover/exclusions.txt`, each with its reason, and the holes are listed in `build/sim/coverage_report.txt` |
-| `make formal` | SymbiYosys proofs (not in CI yet, see below) |
+| `make formal` | SymbiYosys proofs |
 | `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
 | `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
 
