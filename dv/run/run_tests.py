@@ -200,7 +200,8 @@ def unit_command(config, out, args):
     top, sources, parameters = UNITS[config]
     command = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--top-module", top,
-        "-Mdir", str(out), "-o", "Vtb_top", "--output-groups", str(SMALL_OUTPUT_GROUPS),
+        "-Mdir", str(out), "--prefix", "Vtb_top", "-o", "Vtb_top",
+        "--output-groups", str(SMALL_OUTPUT_GROUPS),
     ]
     if args.coverage:
         command += COVERAGE_OPTIONS
