@@ -211,18 +211,20 @@ controller, its instruction register and the shift stage of the REGACC register.
      - Effect
    * - Core reset
      - ``rst_n`` low
-     - Every core register returns to its reset value, active repairs are cleared, the
-       collars return to functional mode, queued and running commands are lost without a
-       completion record. ``pready`` is low while the core is in reset, so no APB transfer
-       completes. ``fuse_req`` stays low. The TAP keeps running. REGACC captures report
-       core-not-ready and its updates are discarded. When the reset ends, a request level
-       left by the TAP during the reset is discarded and no access is performed for it.
+     - Every core register returns to its reset value, active repairs and the
+       defective-spare flags are cleared, the collars return to functional mode, queued
+       and running commands are lost without a completion record. ``pready`` is low while
+       the core is in reset, so no APB transfer completes. ``fuse_req`` stays low. The TAP
+       keeps running. REGACC captures report core-not-ready and its updates are discarded.
+       When the reset ends, a request level left by the TAP during the reset is discarded
+       and no access is performed for it.
    * - Soft reset
      - ``SOFT_RESET`` command
      - Clears run state, the fail log and its counters, pass/fail flags, the tested flags,
        verdicts and the loaded fuse image. The two log holding registers keep their
        content. Keeps the register file (lanes, microcode, options), the
-       completion-status FIFO, the error register and the repairs active in the collars.
+       completion-status FIFO, the error register, the repairs active in the collars and
+       the defective-spare flags.
        The command completes with ``OK``.
    * - TAP reset
      - Test-Logic-Reset state, or ``trst_n`` low
@@ -424,7 +426,9 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RW
      -
      - 0
-     - [5:0] memory whose active repair word is shown
+     - [5:0] memory whose active repair word and defective-spare flags are shown. A
+       number at or past NUM_MEM shows 0 in ``REPAIR_LO``, ``REPAIR_HI`` and
+       ``SPARE_DEFECT``
    * - 0x0C4, 0x0C8
      - ``REPAIR_LO``, ``REPAIR_HI``
      - RO
@@ -455,6 +459,13 @@ until the last queued or running command has ended (the autostart sequence inclu
      -
      - 0
      - [7:0] words in the last merged image, 0 before the first apply
+   * - 0x0DC
+     - ``SPARE_DEFECT``
+     - RO
+     -
+     - 0
+     - Defective-spare flags of the memory selected by ``REPAIR_SEL``: [0] spare row 0,
+       [1] spare row 1, [2] spare column 0, [3] spare column 1 (1 = defective)
    * - 0x100 + 4i
      - ``LANE[i]``
      - RW
@@ -1008,6 +1019,33 @@ active spare column, the spare row is taken as defective. A read with three or m
 failing bits takes a spare row and never marks an active spare column defective. More than
 eight uncovered failing cells make the memory unrepairable.
 
+Defective spares
+~~~~~~~~~~~~~~~~
+
+Every spare has a defective flag, which you read per memory in ``SPARE_DEFECT``. A flag is
+set when the analysis marks its spare defective and when a fuse image that carries the flag
+is loaded. Only a core reset clears the flags. Soft reset, ``FUSE_LOAD``,
+``REPAIR_APPLY`` and later runs keep them. A spare marked defective in a run is flagged by
+the time the run ends, also when the run is later aborted or stopped by the watchdog.
+
+The analysis never allocates a flagged spare. At the start of a run it takes the flags of
+every memory of the run as they stand:
+
+* A flagged spare that is not active in the collar is neither free nor used. It stays off.
+* A flagged spare that is active in the collar is defective from the start of the run,
+  whether or not its line fails in this run. Its line is moved to the lowest-numbered free
+  spare of the same kind that is not flagged, as for an active spare that fails, and the
+  memory is unrepairable when there is none. The line is left alone when another active
+  spare of the same kind that is not flagged already serves it. Failures read through the
+  defective spare are covered by the moved line and are not counted again.
+* The exhaustive search at the end of the group uses only free spares that are not
+  flagged. A memory whose spares of one kind are all flagged is repaired with spares of the
+  other kind alone, so every row with more failing cells than the free spare columns, or
+  a read with three or more failing bits, makes it unrepairable. With all four spares
+  flagged, any failure that is not covered makes it unrepairable.
+
+The allocation that the analysis publishes never enables a flagged spare.
+
 .. list-table::
    :header-rows: 1
 
@@ -1041,7 +1079,10 @@ eFuse image and repair
 ----------------------
 
 The eFuse port reads one 32-bit word per request. ``fuse_req`` and ``fuse_addr`` stay
-stable until ``fuse_ack`` is high, and the data is taken in that cycle. The image is:
+stable until ``fuse_ack`` is high, and the data is taken in that cycle. An image has a
+header, n entries of E words each and a CRC word. Version 1 has two words per entry (E =
+2) and no defective flags. Version 2 adds a third word with the defective flags (E = 3).
+The loader takes both versions.
 
 .. list-table::
    :header-rows: 1
@@ -1049,41 +1090,67 @@ stable until ``fuse_ack`` is high, and the data is taken in that cycle. The imag
    * - Word
      - Content
    * - 0
-     - Header: [31:16] magic 0xF05E, [15:8] version 1, [7:0] entry count (0 to NUM_MEM)
-   * - 1 + 2j
+     - Header: [31:16] magic 0xF05E, [15:8] version (1 or 2), [7:0] entry count n (0 to
+       NUM_MEM)
+   * - 1 + E x j
      - Entry j, word A: [13:0] spare row 0, [14] its enable, [28:15] spare row 1, [29] its
        enable, [31:30] reserved 0
-   * - 2 + 2j
+   * - 2 + E x j
      - Entry j, word B: [11:0] spare column 0, [12] its enable, [24:13] spare column 1,
        [25] its enable, [31:26] memory number
-   * - 1 + 2n
-     - CRC-32 of words 0 to 2n, n being the entry count
+   * - 3 + 3j
+     - Version 2 only. Entry j, word C: defective flags, [0] spare row 0, [1] spare row 1,
+       [2] spare column 0, [3] spare column 1, [31:4] reserved 0
+   * - 1 + E x n
+     - CRC-32 of words 0 to E x n
    * - ...
      - Words past the CRC are not read
 
-The CRC is the common CRC-32 (polynomial 0x04C11DB7, reflected, initial value and final
-XOR 0xFFFFFFFF) over the bytes of the words, each word least significant byte first. The
-load fails with ``FUSE_HEADER``, ``FUSE_RANGE`` (a memory number at or past NUM_MEM, an
-enabled row at or past the memory's row count, or an enabled column at or past width x M),
-``FUSE_CRC`` or ``FUSE_NO_ACK``. After any failure no repair from that image is used
-(``FUSE_STATUS[0]`` is 0). A wrong header or a missing acknowledge ends the load at once.
-Otherwise the whole image is read, and a CRC error is reported ahead of a range error. A
-later entry for the same memory replaces an earlier one, and the addresses of disabled
-spares are taken as 0.
+The CRC is the common CRC-32 (polynomial 0x04C11DB7, reflected, initial value and final XOR
+0xFFFFFFFF) over the bytes of the words, each word least significant byte first. The load
+fails with ``FUSE_HEADER`` (wrong magic, a version other than 1 or 2, or more than NUM_MEM
+entries), ``FUSE_RANGE`` (a memory number at or past NUM_MEM, an enabled row at or past the
+memory's row count, an enabled column at or past width x M, or a spare that its entry both
+enables and flags defective), ``FUSE_CRC`` or ``FUSE_NO_ACK``. After any failure no repair
+or flag from that image is used (``FUSE_STATUS[0]`` is 0). A wrong header or a missing
+acknowledge ends the load at once. Otherwise the whole image is read, and a CRC error is
+reported ahead of a range error. A later entry for the same memory replaces an earlier one
+(flags included), and the addresses of disabled spares are taken as 0. Reserved bits are
+ignored. When the load succeeds, the defective flags of the image are added to the flags
+already set, which are never cleared by a load. A version 1 image adds no flags.
 
 The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0] row 0,
 [14] row 0 enable, [28:15] row 1, [29] row 1 enable, [41:30] column 0, [42] column 0 enable,
 [54:43] column 1, [55] column 1 enable.
 
 ``REPAIR_APPLY`` with merge clear applies the fuse image (or nothing for memories it does
-not name). With merge set it applies, for every memory analyzed in the last run, the
-analysis allocation (which includes the spares that were active), and for every other
-memory its active spares together with its fuse-image spares. Where a memory's active and fuse spares together need more than two spares of a kind, the
-active spares are kept and the fuse spares fill what is left. The words are shifted through
-the chain of all collars, activated together, then shifted out again while being shifted
-back in and compared. An apply takes about 2 x NUM_MEM x 56 + NUM_MEM + 10 cycles. A difference ends the command with ``VERIFY_FAIL``. The merged image,
-in the eFuse format above with a fresh CRC and one entry for every memory with an enabled
-spare, can then be read through ``IMAGE_INDEX`` and ``IMAGE_DATA``.
+not name). With merge set it applies, for every memory whose analysis finished in the last
+run that included it (and since the last reset or soft reset), the analysis allocation
+(which includes the good spares that were active), and for every other memory its active
+spares together with its fuse-image spares. Where a memory's active and fuse spares
+together need more spares of a kind than it has, the active spares are kept and the fuse
+spares fill what is left.
+
+No apply enables a flagged spare. The word of each memory is settled against its flags as
+they stand when the apply starts. Every spare that is not flagged keeps its line. A line
+that the word puts on a flagged spare (from the fuse image, from the active spares, or from
+an allocation made before the flag was set) is moved to the lowest-numbered spare of the
+same kind that the word leaves unused and that is not flagged, unless a spare of that kind
+already carries the line. When no such spare is left, the line is dropped, and the next
+run finds its failures. In a merge of active and fuse spares, the lines of flagged active
+spares are placed before the fuse lines. Without flags every word is applied unchanged.
+
+The words are shifted through the chain of all collars, activated together, then shifted
+out again while being shifted back in and compared. An apply takes about
+2 x NUM_MEM x 56 + NUM_MEM + 10 cycles. A difference ends the command with
+``VERIFY_FAIL``.
+
+After the apply, the merged image can be read through ``IMAGE_INDEX`` and ``IMAGE_DATA``.
+It is a version 2 image with a fresh CRC and one entry, in memory order, for every memory
+with an enabled spare or a set defective flag. Its flags are those set at the end of the
+apply, so a flag set by a later run appears only in the image of a later apply. Written
+back to the eFuse array, it gives the next power-on the repairs and the flags of this
+apply.
 
 Power-on sequence
 -----------------
