@@ -38,6 +38,7 @@
 #define RL_IMAGE_INDEX   0x0D0u
 #define RL_IMAGE_DATA    0x0D4u
 #define RL_IMAGE_LEN     0x0D8u
+#define RL_SPARE_DEFECT  0x0DCu
 #define RL_LANE(i)       (0x100u + 4u * (i))
 #define RL_UCODE_OPS(e)  (0x200u + 8u * (e))
 #define RL_UCODE_CTL(e)  (0x204u + 8u * (e))
@@ -161,6 +162,19 @@
 #define RL_REC_SERIAL(r)     ((unsigned)(((r) >> 44) & 0x1u))
 #define RL_REC_CLASS(r)      ((unsigned)(((r) >> 45) & 0x3u))
 #define RL_REC_REPEAT(r)     ((unsigned)(((r) >> 48) & 0xFFu))
+
+/* SPARE_DEFECT fields, memory selected by REPAIR_SEL */
+#define RL_DEFECT_ROW0       (1u << 0)
+#define RL_DEFECT_ROW1       (1u << 1)
+#define RL_DEFECT_COL0       (1u << 2)
+#define RL_DEFECT_COL1       (1u << 3)
+
+/* eFuse image */
+#define RL_FUSE_MAGIC        0xF05Eu
+#define RL_FUSE_VERSION_1    1u
+#define RL_FUSE_VERSION_2    2u
+#define RL_FUSE_HEADER(version, entries) \
+  ((RL_FUSE_MAGIC << 16) | (((version) & 0xFFu) << 8) | ((entries) & 0xFFu))
 
 /* Verdicts */
 #define RL_VERDICT_NOT_TESTED   0u

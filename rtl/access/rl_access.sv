@@ -261,6 +261,7 @@ module rl_access
       .mem_fail(log.mem_fail),
 
       .repair_word(repair.repair_word),
+      .spare_defect(repair.defect_flags),
       .fuse_valid(repair.fuse_valid),
       .image_data(repair.image_data),
       .image_length(repair.image_length),

@@ -98,6 +98,7 @@ module rl_regfile
 
     // Repair readout
     input repair_t                   repair_word,
+    input spare_flags_t              spare_defect,
     input logic                      fuse_valid,
     input logic    [           31:0] image_data,
     input logic    [FUSE_ADDR_W-1:0] image_length,
@@ -334,6 +335,7 @@ module rl_regfile
       end
       REG_IMAGE_DATA: read_value = image_data;
       REG_IMAGE_LEN: read_value = 32'(image_length);
+      REG_SPARE_DEFECT: read_value = 32'(spare_defect);
       default: begin
         if (in_lane) begin
           writable   = 1'b1;

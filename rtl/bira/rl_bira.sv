@@ -102,7 +102,7 @@ module rl_bira
           state[mem].entry[slot].valid <= 1'b0;
         end
       end else if (bira.run_start && bira.run_lanes[mem]) begin
-        state[mem] <= preload_state(bira.in_use[mem]);
+        state[mem] <= preload_state(bira.in_use[mem], bira.in_defect[mem]);
       end else if (update_valid && (update_memory == INDEX_W'(mem))) begin
         state[mem] <= updated_state;
       end
@@ -188,6 +188,13 @@ module rl_bira
         bira.repairable[mem] <= done_repairable;
         bira.allocation[mem] <= done_allocation;
       end
+    end
+  end
+
+  // Report the defective spares as soon as they are found
+  always_comb begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      bira.defective[mem] = flags_of(state[mem].spare_row, state[mem].spare_col);
     end
   end
 

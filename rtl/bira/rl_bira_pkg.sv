@@ -10,12 +10,14 @@ package rl_bira_pkg;
   localparam int CELL_COUNT_W = $clog2(STORE_CELLS + EVENT_CELLS + 1);
   localparam int SPARE_COUNT_W = 2;
 
-  // Life of one spare line during a run
-  typedef enum logic [1:0] {
-    SPARE_FREE   = 2'd0,
-    SPARE_ACTIVE = 2'd1,
-    SPARE_NEW    = 2'd2,
-    SPARE_BAD    = 2'd3
+  // Life of one spare line during a run. A bad spare is still enabled in the collar, so its
+  // line keeps failing; a retired spare is off.
+  typedef enum logic [2:0] {
+    SPARE_FREE    = 3'd0,
+    SPARE_ACTIVE  = 3'd1,
+    SPARE_NEW     = 3'd2,
+    SPARE_BAD     = 3'd3,
+    SPARE_RETIRED = 3'd4
   } spare_state_e;
 
   typedef struct packed {
@@ -42,19 +44,85 @@ package rl_bira_pkg;
     cell_t [STORE_CELLS-1:0]     entry;
   } bira_state_t;
 
-  // Start a memory from the spares active in its collar
-  function automatic bira_state_t preload_state(repair_t in_use);
+  function automatic spare_state_e start_state_of(logic enabled, logic flagged);
+    if (flagged) begin
+      return enabled ? SPARE_BAD : SPARE_RETIRED;
+    end
+    return enabled ? SPARE_ACTIVE : SPARE_FREE;
+  endfunction
+
+  // Start a memory from the spares active in its collar and its defective flags
+  function automatic bira_state_t preload_state(repair_t in_use, spare_flags_t flags);
     bira_state_t state;
+    logic served;
+    logic placed;
     state = '0;
-    state.spare_row[0].state = in_use.row0_en ? SPARE_ACTIVE : SPARE_FREE;
+    state.spare_row[0].state = start_state_of(in_use.row0_en, flags.row0);
     state.spare_row[0].row = in_use.row0;
-    state.spare_row[1].state = in_use.row1_en ? SPARE_ACTIVE : SPARE_FREE;
+    state.spare_row[1].state = start_state_of(in_use.row1_en, flags.row1);
     state.spare_row[1].row = in_use.row1;
-    state.spare_col[0].state = in_use.col0_en ? SPARE_ACTIVE : SPARE_FREE;
+    state.spare_col[0].state = start_state_of(in_use.col0_en, flags.col0);
     state.spare_col[0].column = in_use.col0;
-    state.spare_col[1].state = in_use.col1_en ? SPARE_ACTIVE : SPARE_FREE;
+    state.spare_col[1].state = start_state_of(in_use.col1_en, flags.col1);
     state.spare_col[1].column = in_use.col1;
+
+    // Move the lines of flagged spares still in the collar
+    for (int spare = 0; spare < SPARE_ROWS; spare++) begin
+      if (state.spare_row[spare].state == SPARE_BAD) begin
+        served = 1'b0;
+        placed = 1'b0;
+        for (int other = 0; other < SPARE_ROWS; other++) begin
+          served = served || ((state.spare_row[other].state == SPARE_ACTIVE) &&
+                              (state.spare_row[other].row == state.spare_row[spare].row));
+        end
+        for (int other = 0; other < SPARE_ROWS; other++) begin
+          if (!served && !placed && (state.spare_row[other].state == SPARE_FREE)) begin
+            state.spare_row[other].state = SPARE_NEW;
+            state.spare_row[other].row = state.spare_row[spare].row;
+            placed = 1'b1;
+          end
+        end
+        if (!served && !placed) begin
+          state.unrepairable = 1'b1;
+        end
+      end
+    end
+    for (int spare = 0; spare < SPARE_COLS; spare++) begin
+      if (state.spare_col[spare].state == SPARE_BAD) begin
+        served = 1'b0;
+        placed = 1'b0;
+        for (int other = 0; other < SPARE_COLS; other++) begin
+          served = served || ((state.spare_col[other].state == SPARE_ACTIVE) &&
+                              (state.spare_col[other].column == state.spare_col[spare].column));
+        end
+        for (int other = 0; other < SPARE_COLS; other++) begin
+          if (!served && !placed && (state.spare_col[other].state == SPARE_FREE)) begin
+            state.spare_col[other].state = SPARE_NEW;
+            state.spare_col[other].column = state.spare_col[spare].column;
+            placed = 1'b1;
+          end
+        end
+        if (!served && !placed) begin
+          state.unrepairable = 1'b1;
+        end
+      end
+    end
     return state;
+  endfunction
+
+  function automatic logic spare_defective(spare_state_e state);
+    return (state == SPARE_BAD) || (state == SPARE_RETIRED);
+  endfunction
+
+  // Defective flags held by the analysis state
+  function automatic spare_flags_t flags_of(spare_row_t [SPARE_ROWS-1:0] spare_row,
+                                            spare_col_t [SPARE_COLS-1:0] spare_col);
+    spare_flags_t flags;
+    flags.row0 = spare_defective(spare_row[0].state);
+    flags.row1 = spare_defective(spare_row[1].state);
+    flags.col0 = spare_defective(spare_col[0].state);
+    flags.col1 = spare_defective(spare_col[1].state);
+    return flags;
   endfunction
 
   function automatic logic spare_enabled(spare_state_e state);

@@ -111,7 +111,7 @@ module rl_bira_update
 
     // A defective spare row stays in the collar until the next apply, so its row keeps
     // failing. The replacement already covers it.
-    if (state_in.unrepairable || (event_in.bit_count == 2'd0) || (|row_bad_hit)) begin
+    if ((event_in.bit_count == 2'd0) || (|row_bad_hit)) begin
       next = state_in;
     end else if (|row_active_hit) begin
       // A failure on an active spare row condemns that spare, and the row needs another.
@@ -121,9 +121,19 @@ module rl_bira_update
           next.spare_row[spare].state = SPARE_BAD;
         end
       end
-      take_row = 1'b1;
+      take_row = !state_in.unrepairable;
+    end else if (state_in.unrepairable) begin
+      // Keep condemning failing spares of an unrepairable memory, so that their flags are
+      // right, but allocate nothing more
+      if (!wide) begin
+        for (int spare = 0; spare < SPARE_COLS; spare++) begin
+          if (|col_active_hit[spare]) begin
+            next.spare_col[spare].state = SPARE_BAD;
+          end
+        end
+      end
     end else begin
-      // Replace defective active columns. A wide read takes a spare row anyway and names
+      // Condemn failing active columns. A wide read takes a spare row anyway and names
       // only two of its bits, so only narrow reads condemn an active column.
       if (!wide) begin
         for (int spare = 0; spare < SPARE_COLS; spare++) begin
@@ -137,23 +147,15 @@ module rl_bira_update
           end
         end
       end
-      for (int part = 0; part < EVENT_CELLS; part++) begin
-        if (needs_column[part]) begin
-          placed = 1'b0;
-          for (int spare = 0; spare < SPARE_COLS; spare++) begin
-            if (!placed && (next.spare_col[spare].state == SPARE_FREE)) begin
-              next.spare_col[spare].state = SPARE_NEW;
-              next.spare_col[spare].column = cell_column[part];
-              placed = 1'b1;
-            end
-          end
-          if (!placed) begin
-            next.unrepairable = 1'b1;
-          end
-        end
-      end
+
+      // Count the free columns left once the moved columns are placed
       for (int spare = 0; spare < SPARE_COLS; spare++) begin
         cols_free = cols_free + SPARE_COUNT_W'(next.spare_col[spare].state == SPARE_FREE);
+      end
+      for (int part = 0; part < EVENT_CELLS; part++) begin
+        if (needs_column[part] && (cols_free != '0)) begin
+          cols_free = cols_free - 1'b1;
+        end
       end
 
       // Find the uncovered cells
@@ -204,9 +206,9 @@ module rl_bira_update
       end
     end
 
-    // Allocate spare columns
+    // Allocate spare columns, for moved and must-repair columns alike
     for (int part = 0; part < EVENT_CELLS; part++) begin
-      if (take_col[part]) begin
+      if (needs_column[part] || take_col[part]) begin
         placed = 1'b0;
         for (int spare = 0; spare < SPARE_COLS; spare++) begin
           if (!placed && (next.spare_col[spare].state == SPARE_FREE)) begin
@@ -218,6 +220,8 @@ module rl_bira_update
         if (!placed) begin
           next.unrepairable = 1'b1;
         end
+      end
+      if (take_col[part]) begin
         for (int slot = 0; slot < STORE_CELLS; slot++) begin
           if (store_col_hit[part][slot]) begin
             next.entry[slot].valid = 1'b0;

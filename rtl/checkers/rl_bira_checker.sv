@@ -20,6 +20,9 @@ module rl_bira_checker
     input logic        [NUM_MEM-1:0] end_lanes,
     input logic                      complete,
     input logic                      busy,
+    input repair_t     [NUM_MEM-1:0] allocation,
+    input logic        [NUM_MEM-1:0] analyzed,
+    input spare_flags_t [NUM_MEM-1:0] defective,
 
     // Internal state
     input bira_state_t [NUM_MEM-1:0] state,
@@ -31,6 +34,7 @@ module rl_bira_checker
 
   logic [NUM_MEM-1:0] row_clash;
   logic [NUM_MEM-1:0] col_clash;
+  logic [NUM_MEM-1:0] flagged_enabled;
 
   // Find two spares on one line
   always_comb begin
@@ -45,6 +49,15 @@ module rl_bira_checker
           (state[mem].spare_col[0].column == state[mem].spare_col[1].column) &&
           !(state[mem].spare_col[0].state == SPARE_ACTIVE &&
             state[mem].spare_col[1].state == SPARE_ACTIVE);
+    end
+  end
+
+  // Find published allocations that enable a defective spare
+  always_comb begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      flagged_enabled[mem] = analyzed[mem] &&
+          (({allocation[mem].col1_en, allocation[mem].col0_en, allocation[mem].row1_en,
+             allocation[mem].row0_en} & defective[mem]) != '0);
     end
   end
 
@@ -80,6 +93,10 @@ module rl_bira_checker
   one_col_spare_per_line :
   assert property (col_clash == '0);
 
+  // A defective spare is never allocated
+  allocation_avoids_defective :
+  assert property (flagged_enabled == '0);
+
   // Busy covers a group end until its results are published
   busy_at_group_end :
   assert property (group_end && complete && (|end_lanes) |-> busy);
@@ -104,6 +121,9 @@ bind rl_bira rl_bira_checker #(
     .end_lanes(bira.end_lanes),
     .complete(bira.complete),
     .busy(bira.busy),
+    .allocation(bira.allocation),
+    .analyzed(bira.analyzed),
+    .defective(bira.defective),
     .state(state),
     .update_valid(update_valid),
     .update_memory(update_memory),

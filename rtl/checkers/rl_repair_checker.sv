@@ -26,7 +26,12 @@ module rl_repair_checker
     input logic chain_done,
     input logic shift,
     input logic update,
-    input logic capture
+    input logic capture,
+
+    // Defective-spare flags
+    input spare_flags_t [NUM_MEM-1:0] defective,
+    input spare_flags_t [NUM_MEM-1:0] analysis_defective,
+    input repair_t      [NUM_MEM-1:0] target
 );
 
   localparam int ACK_LIMIT = 256;
@@ -37,6 +42,25 @@ module rl_repair_checker
 
   logic [ WAIT_W-1:0] wait_cycles;
   logic [COUNT_W-1:0] shift_count;
+  spare_flags_t [NUM_MEM-1:0] analysis_seen;
+  logic [NUM_MEM-1:0] target_flagged;
+
+  // Find words to apply that enable a flagged spare
+  always_comb begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      target_flagged[mem] = ({target[mem].col1_en, target[mem].col0_en, target[mem].row1_en,
+                              target[mem].row0_en} & defective[mem]) != '0;
+    end
+  end
+
+  // Remember the flags the analysis held a cycle ago
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      analysis_seen <= '0;
+    end else begin
+      analysis_seen <= analysis_defective;
+    end
+  end
 
   // Count the cycles of an open request
   always_ff @(posedge clk) begin
@@ -63,7 +87,17 @@ module rl_repair_checker
   fuse_quiet_in_reset :
   assert property (disable iff (1'b0) !rst_n || !unit_rst_n |-> !fuse_req);
 
+  // Flags clear only on core reset, and take every flag of the analysis a cycle later
+  flags_never_clear :
+  assert property (disable iff (!rst_n) ($past(defective) & ~defective) == '0);
+  flags_follow_analysis :
+  assert property (disable iff (!rst_n) (analysis_seen & ~defective) == '0);
+
   default disable iff (!unit_rst_n);
+
+  // No apply enables a flagged spare
+  apply_avoids_flags :
+  assert property (update |-> target_flagged == '0);
 
   // A request holds its address until acknowledged, and gives up only at the limit or on abort
   fuse_address_stable :
@@ -111,5 +145,8 @@ bind rl_repair rl_repair_checker #(
     .chain_done(chain_done),
     .shift(chain.shift),
     .update(chain.update),
-    .capture(chain.capture)
+    .capture(chain.capture),
+    .defective(defective),
+    .analysis_defective(bira.defective),
+    .target(target)
 );

@@ -13,8 +13,12 @@ interface rl_bira_if #(
   logic complete;
   logic busy;
 
-  // Spares in use at run start, from rl_repair
+  // Spares in use and defective-spare flags at run start, from rl_repair
   repair_t [NUM_MEM-1:0] in_use;
+  spare_flags_t [NUM_MEM-1:0] in_defect;
+
+  // Spares the analysis holds defective
+  spare_flags_t [NUM_MEM-1:0] defective;
 
   // Analysis results
   repair_t [NUM_MEM-1:0] allocation;
@@ -23,9 +27,9 @@ interface rl_bira_if #(
 
   modport sched(output run_start, run_lanes, group_end, end_lanes, complete, input busy);
   modport bira(
-      input run_start, run_lanes, group_end, end_lanes, complete, in_use,
-      output busy, allocation, analyzed, repairable
+      input run_start, run_lanes, group_end, end_lanes, complete, in_use, in_defect,
+      output busy, allocation, analyzed, repairable, defective
   );
-  modport repair(output in_use, input allocation, analyzed, repairable);
+  modport repair(output in_use, in_defect, input allocation, analyzed, repairable, defective);
   modport verdict(input analyzed, repairable);
 endinterface

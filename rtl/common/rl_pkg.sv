@@ -339,6 +339,16 @@ package rl_pkg;
 
   localparam int REPAIR_W = $bits(repair_t);
 
+  // Defective-spare flags of one memory
+  typedef struct packed {
+    logic col1;
+    logic col0;
+    logic row1;
+    logic row0;
+  } spare_flags_t;
+
+  localparam int SPARE_FLAGS_W = $bits(spare_flags_t);
+
   typedef enum logic [2:0] {
     VERDICT_NOT_TESTED   = 3'd0,
     VERDICT_PASS         = 3'd1,
@@ -403,6 +413,7 @@ package rl_pkg;
   // eFuse image header
   localparam logic [15:0] FUSE_MAGIC = 16'hF05E;
   localparam logic [7:0] FUSE_VERSION = 8'h01;
+  localparam logic [7:0] FUSE_VERSION_FLAGS = 8'h02;
   localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
 
 
@@ -441,6 +452,7 @@ package rl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IMAGE_INDEX = 12'h0D0;
   localparam logic [APB_ADDR_W-1:0] REG_IMAGE_DATA = 12'h0D4;
   localparam logic [APB_ADDR_W-1:0] REG_IMAGE_LEN = 12'h0D8;
+  localparam logic [APB_ADDR_W-1:0] REG_SPARE_DEFECT = 12'h0DC;
   localparam logic [APB_ADDR_W-1:0] REG_LANE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_UCODE = 12'h200;
 

@@ -17,6 +17,7 @@ interface rl_repair_if #(
   // Readout
   logic [MEM_ID_W-1:0] repair_select;
   repair_t repair_word;
+  spare_flags_t defect_flags;
   logic fuse_valid;
   logic [FUSE_ADDR_W-1:0] image_index;
   logic [31:0] image_data;
@@ -24,10 +25,10 @@ interface rl_repair_if #(
 
   modport access (
       output fuse_load, apply, merge, abort, repair_select, image_index,
-      input done, status, busy, repair_word, fuse_valid, image_data, image_length
+      input done, status, busy, repair_word, defect_flags, fuse_valid, image_data, image_length
   );
   modport repair(
       input fuse_load, apply, merge, abort, repair_select, image_index,
-      output done, status, busy, repair_word, fuse_valid, image_data, image_length
+      output done, status, busy, repair_word, defect_flags, fuse_valid, image_data, image_length
   );
 endinterface

@@ -20,6 +20,8 @@ module rl_repair
     output logic                                 repair_busy
 );
 
+  localparam int SPARE_LINES = 2;
+
   typedef enum logic [1:0] {
     REPAIR_IDLE  = 2'd0,
     REPAIR_FUSE  = 2'd1,
@@ -35,6 +37,9 @@ module rl_repair
   repair_t [NUM_MEM-1:0] applied;
   repair_t [NUM_MEM-1:0] target;
   repair_t [NUM_MEM-1:0] fuse_word;
+  repair_t [NUM_MEM-1:0] fuse_entry;
+  spare_flags_t [NUM_MEM-1:0] fuse_flags;
+  spare_flags_t [NUM_MEM-1:0] defective;
   logic [NUM_MEM-1:0] fuse_named;
   logic fuse_valid;
 
@@ -53,51 +58,62 @@ module rl_repair
   logic image_start;
   logic image_done;
 
-  // Add the lines of one word to the free spares of another
-  function automatic repair_t merge_words(repair_t kept, repair_t added);
-    repair_t merged;
-    merged = kept;
-    if (added.row0_en && !(merged.row0_en && merged.row0 == added.row0) &&
-        !(merged.row1_en && merged.row1 == added.row0)) begin
-      if (!merged.row0_en) begin
-        merged.row0_en = 1'b1;
-        merged.row0 = added.row0;
-      end else if (!merged.row1_en) begin
-        merged.row1_en = 1'b1;
-        merged.row1 = added.row0;
+  typedef logic [SPARE_LINES-1:0][ADDR_W-1:0] lines_t;
+
+  // Keep the lines on good spares, then place the lines of flagged spares and the added
+  // lines, each on the lowest spare that is neither used nor flagged
+  function automatic void settle_lines(input logic [SPARE_LINES-1:0] kept_en, input lines_t kept,
+                                       input logic [SPARE_LINES-1:0] added_en, input lines_t added,
+                                       input logic [SPARE_LINES-1:0] flagged,
+                                       output logic [SPARE_LINES-1:0] out_en, output lines_t out);
+    logic [2*SPARE_LINES-1:0] want_en;
+    logic [2*SPARE_LINES-1:0][ADDR_W-1:0] want;
+    logic present;
+    logic placed;
+    for (int spare = 0; spare < SPARE_LINES; spare++) begin
+      out_en[spare] = kept_en[spare] && !flagged[spare];
+      out[spare] = out_en[spare] ? kept[spare] : '0;
+      want_en[spare] = kept_en[spare] && flagged[spare];
+      want[spare] = kept[spare];
+      want_en[SPARE_LINES+spare] = added_en[spare];
+      want[SPARE_LINES+spare] = added[spare];
+    end
+    for (int line = 0; line < 2 * SPARE_LINES; line++) begin
+      present = 1'b0;
+      placed  = 1'b0;
+      for (int spare = 0; spare < SPARE_LINES; spare++) begin
+        present = present || (out_en[spare] && (out[spare] == want[line]));
+      end
+      for (int spare = 0; spare < SPARE_LINES; spare++) begin
+        if (want_en[line] && !present && !placed && !out_en[spare] && !flagged[spare]) begin
+          out_en[spare] = 1'b1;
+          out[spare] = want[line];
+          placed = 1'b1;
+        end
       end
     end
-    if (added.row1_en && !(merged.row0_en && merged.row0 == added.row1) &&
-        !(merged.row1_en && merged.row1 == added.row1)) begin
-      if (!merged.row0_en) begin
-        merged.row0_en = 1'b1;
-        merged.row0 = added.row1;
-      end else if (!merged.row1_en) begin
-        merged.row1_en = 1'b1;
-        merged.row1 = added.row1;
-      end
-    end
-    if (added.col0_en && !(merged.col0_en && merged.col0 == added.col0) &&
-        !(merged.col1_en && merged.col1 == added.col0)) begin
-      if (!merged.col0_en) begin
-        merged.col0_en = 1'b1;
-        merged.col0 = added.col0;
-      end else if (!merged.col1_en) begin
-        merged.col1_en = 1'b1;
-        merged.col1 = added.col0;
-      end
-    end
-    if (added.col1_en && !(merged.col0_en && merged.col0 == added.col1) &&
-        !(merged.col1_en && merged.col1 == added.col1)) begin
-      if (!merged.col0_en) begin
-        merged.col0_en = 1'b1;
-        merged.col0 = added.col1;
-      end else if (!merged.col1_en) begin
-        merged.col1_en = 1'b1;
-        merged.col1 = added.col1;
-      end
-    end
-    return merged;
+  endfunction
+
+  // Repair word of one memory with no line on a flagged spare
+  function automatic repair_t settle_word(repair_t kept, repair_t added, spare_flags_t flags);
+    repair_t settled;
+    logic [SPARE_LINES-1:0] out_en;
+    lines_t out;
+    settle_lines({kept.row1_en, kept.row0_en}, {kept.row1, kept.row0},
+                 {added.row1_en, added.row0_en}, {added.row1, added.row0},
+                 {flags.row1, flags.row0}, out_en, out);
+    settled.row0_en = out_en[0];
+    settled.row0 = out[0];
+    settled.row1_en = out_en[1];
+    settled.row1 = out[1];
+    settle_lines({kept.col1_en, kept.col0_en}, {ADDR_W'(kept.col1), ADDR_W'(kept.col0)},
+                 {added.col1_en, added.col0_en}, {ADDR_W'(added.col1), ADDR_W'(added.col0)},
+                 {flags.col1, flags.col0}, out_en, out);
+    settled.col0_en = out_en[0];
+    settled.col0 = PHYS_COL_W'(out[0]);
+    settled.col1_en = out_en[1];
+    settled.col1 = PHYS_COL_W'(out[1]);
+    return settled;
   endfunction
 
   assign abort = cmd.abort && (state != REPAIR_IDLE);
@@ -105,14 +121,25 @@ module rl_repair
   // Words to apply, per memory
   always_comb begin
     for (int mem = 0; mem < NUM_MEM; mem++) begin
+      fuse_entry[mem] = (fuse_valid && fuse_named[mem]) ? fuse_word[mem] : '0;
       if (!merge) begin
-        target[mem] = (fuse_valid && fuse_named[mem]) ? fuse_word[mem] : '0;
+        target[mem] = settle_word(fuse_entry[mem], '0, defective[mem]);
       end else if (bira.analyzed[mem]) begin
-        target[mem] = bira.allocation[mem];
-      end else if (fuse_valid && fuse_named[mem]) begin
-        target[mem] = merge_words(applied[mem], fuse_word[mem]);
+        target[mem] = settle_word(bira.allocation[mem], '0, defective[mem]);
       end else begin
-        target[mem] = applied[mem];
+        target[mem] = settle_word(applied[mem], fuse_entry[mem], defective[mem]);
+      end
+    end
+  end
+
+  // Keep the defective-spare flags until core reset
+  always_ff @(posedge clk) begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      if (!rst_n) begin
+        defective[mem] <= '0;
+      end else begin
+        defective[mem] <= defective[mem] | bira.defective[mem] |
+            ((fuse_valid && fuse_named[mem]) ? fuse_flags[mem] : '0);
       end
     end
   end
@@ -192,6 +219,7 @@ module rl_repair
       .status     (fuse_status),
       .image_valid(fuse_valid),
       .fuse_word  (fuse_word),
+      .fuse_flags (fuse_flags),
       .fuse_named (fuse_named)
   );
 
@@ -236,22 +264,29 @@ module rl_repair
       .abort       (abort),
       .invalidate  (chain.update),
       .applied     (applied),
+      .defective   (defective),
       .image_index (cmd.image_index),
       .done        (image_done),
       .image_data  (cmd.image_data),
       .image_length(cmd.image_length)
   );
 
-  // Show the applied word of one memory
+  // Show the applied word and the flags of one memory
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd.repair_word <= '0;
+      cmd.repair_word  <= '0;
+      cmd.defect_flags <= '0;
+    end else if (32'(cmd.repair_select) < NUM_MEM) begin
+      cmd.repair_word  <= applied[cmd.repair_select[INDEX_W-1:0]];
+      cmd.defect_flags <= defective[cmd.repair_select[INDEX_W-1:0]];
     end else begin
-      cmd.repair_word <= applied[cmd.repair_select[INDEX_W-1:0]];
+      cmd.repair_word  <= '0;
+      cmd.defect_flags <= '0;
     end
   end
 
   assign bira.in_use = applied;
+  assign bira.in_defect = defective;
   assign cmd.fuse_valid = fuse_valid;
   assign cmd.busy = (state != REPAIR_IDLE);
   assign repair_busy = chain_busy;

@@ -17,8 +17,9 @@ module rl_repair_fuse
     output logic                      done,
     output status_e                   status,
     output logic                      image_valid,
-    output repair_t [    NUM_MEM-1:0] fuse_word,
-    output logic    [    NUM_MEM-1:0] fuse_named
+    output repair_t      [    NUM_MEM-1:0] fuse_word,
+    output spare_flags_t [    NUM_MEM-1:0] fuse_flags,
+    output logic         [    NUM_MEM-1:0] fuse_named
 );
 
   localparam int ACK_LIMIT = 256;
@@ -29,6 +30,7 @@ module rl_repair_fuse
   localparam int HEADER_VERSION_LSB = 8;
   localparam int ENTRY_MEMORY_LSB = 26;
   localparam int ENTRY_SPARE_W = 30;
+  localparam int ENTRY_POSITION_W = 2;
 
   typedef enum logic [1:0] {
     FUSE_IDLE    = 2'd0,
@@ -61,16 +63,23 @@ module rl_repair_fuse
   fuse_state_e state;
   logic [FUSE_ADDR_W-1:0] word_index;
   logic [FUSE_ADDR_W-1:0] crc_index;
+  logic [ENTRY_POSITION_W-1:0] entry_position;
+  logic with_flags;
   logic [TIMER_W-1:0] timer;
   logic [FUSE_DATA_W-1:0] word;
   logic [ENTRY_SPARE_W-1:0] first_word;
+  logic [FUSE_DATA_W-1:0] second_word;
   logic [31:0] crc;
   logic [31:0] crc_next;
   logic range_error;
 
   // Fields of the word being checked
   logic header_ok;
+  logic header_with_flags;
   logic [7:0] entry_count;
+  logic entry_last;
+  logic [FUSE_DATA_W-1:0] column_word;
+  spare_flags_t entry_flags;
   logic [MEM_ID_W-1:0] entry_memory;
   repair_t entry_word;
   logic entry_in_range;
@@ -79,13 +88,18 @@ module rl_repair_fuse
   logic [PHYS_COL_W:0] col_limit;
 
   assign entry_count = word[7:0];
+  assign header_with_flags = (word[HEADER_MAGIC_LSB-1:HEADER_VERSION_LSB] == FUSE_VERSION_FLAGS);
   assign header_ok = (word[31:HEADER_MAGIC_LSB] == FUSE_MAGIC) &&
-      (word[HEADER_MAGIC_LSB-1:HEADER_VERSION_LSB] == FUSE_VERSION) &&
+      ((word[HEADER_MAGIC_LSB-1:HEADER_VERSION_LSB] == FUSE_VERSION) || header_with_flags) &&
       (32'(entry_count) <= NUM_MEM);
 
-  // Word A holds the rows, word B the columns and the memory
-  assign entry_memory = word[FUSE_DATA_W-1:ENTRY_MEMORY_LSB];
-  assign entry_word = {word[ENTRY_MEMORY_LSB-1:0], first_word};
+  // Word A holds the rows, word B the columns and the memory, word C the flags. An entry is
+  // checked on its last word.
+  assign entry_last = with_flags ? (entry_position == 2'd2) : (entry_position == 2'd1);
+  assign column_word = with_flags ? second_word : word;
+  assign entry_flags = with_flags ? word[SPARE_FLAGS_W-1:0] : '0;
+  assign entry_memory = column_word[FUSE_DATA_W-1:ENTRY_MEMORY_LSB];
+  assign entry_word = {column_word[ENTRY_MEMORY_LSB-1:0], first_word};
 
   // Look up the size of the named memory
   always_comb begin
@@ -103,7 +117,9 @@ module rl_repair_fuse
       (!entry_word.row0_en || ({1'b0, entry_word.row0} < row_limit)) &&
       (!entry_word.row1_en || ({1'b0, entry_word.row1} < row_limit)) &&
       (!entry_word.col0_en || ({1'b0, entry_word.col0} < col_limit)) &&
-      (!entry_word.col1_en || ({1'b0, entry_word.col1} < col_limit));
+      (!entry_word.col1_en || ({1'b0, entry_word.col1} < col_limit)) &&
+      !(entry_word.row0_en && entry_flags.row0) && !(entry_word.row1_en && entry_flags.row1) &&
+      !(entry_word.col0_en && entry_flags.col0) && !(entry_word.col1_en && entry_flags.col1);
 
   // Clear the addresses of disabled spares
   always_comb begin
@@ -126,6 +142,8 @@ module rl_repair_fuse
       state <= FUSE_IDLE;
       word_index <= '0;
       crc_index <= '0;
+      entry_position <= '0;
+      with_flags <= 1'b0;
       timer <= '0;
       crc <= CRC_INIT;
       range_error <= 1'b0;
@@ -144,6 +162,7 @@ module rl_repair_fuse
               state <= FUSE_REQUEST;
               word_index <= '0;
               crc_index <= '0;
+              entry_position <= '0;
               timer <= '0;
               crc <= CRC_INIT;
               range_error <= 1'b0;
@@ -168,7 +187,13 @@ module rl_repair_fuse
             word_index <= word_index + 1'b1;
             state <= FUSE_REQUEST;
             if (word_index == '0) begin
-              crc_index <= FUSE_ADDR_W'({entry_count, 1'b1});
+              with_flags <= header_with_flags;
+              if (header_with_flags) begin
+                crc_index <= FUSE_ADDR_W'({entry_count, 1'b0}) + FUSE_ADDR_W'(entry_count) +
+                    FUSE_ADDR_W'(1);
+              end else begin
+                crc_index <= FUSE_ADDR_W'({entry_count, 1'b1});
+              end
               if (!header_ok) begin
                 state  <= FUSE_IDLE;
                 done   <= 1'b1;
@@ -185,7 +210,10 @@ module rl_repair_fuse
                 status <= ST_OK;
                 image_valid <= 1'b1;
               end
-            end else if (!word_index[0]) begin
+            end else if (!entry_last) begin
+              entry_position <= entry_position + 1'b1;
+            end else begin
+              entry_position <= '0;
               if (!entry_in_range) begin
                 range_error <= 1'b1;
               end else begin
@@ -207,14 +235,18 @@ module rl_repair_fuse
     if ((state == FUSE_REQUEST) && fuse_ack) begin
       word <= fuse_rdata;
     end
-    if ((state == FUSE_CHECK) && word_index[0]) begin
+    if ((state == FUSE_CHECK) && (entry_position == 2'd0)) begin
       first_word <= word[ENTRY_SPARE_W-1:0];
     end
-    if ((state == FUSE_CHECK) && (word_index != '0) && (word_index != crc_index) &&
-        !word_index[0] && entry_in_range) begin
+    if ((state == FUSE_CHECK) && (entry_position == 2'd1)) begin
+      second_word <= word;
+    end
+    if ((state == FUSE_CHECK) && (word_index != '0) && (word_index != crc_index) && entry_last &&
+        entry_in_range) begin
       for (int mem = 0; mem < NUM_MEM; mem++) begin
         if (entry_memory == MEM_ID_W'(mem)) begin
-          fuse_word[mem] <= clean_word;
+          fuse_word[mem]  <= clean_word;
+          fuse_flags[mem] <= entry_flags;
         end
       end
     end

@@ -56,6 +56,7 @@ module tb_rl_bira;
   read_t reads[$];
   stream_item_t stream[$];
   repair_t in_use_word[NUM_MEM];
+  spare_flags_t defect_word[NUM_MEM];
   logic [NUM_MEM-1:0] aborted_lanes;
   int stick_percent;
   int gap_percent;
@@ -71,6 +72,8 @@ module tb_rl_bira;
   int false_repairable_count;
   int missed_count;
   int allocation_error_count;
+  int flag_error_count;
+  int flagged_maps;
   longint events_sent;
   longint event_cycles;
   int cycle;
@@ -199,18 +202,51 @@ module tb_rl_bira;
     return 1'b0;
   endfunction
 
-  // Split a memory's reads into defective spares, forced lines and loose cells
+  // Spares flagged defective before the run
+  function automatic void flagged_spares(int mem, output bit row_flag[SPARES],
+                                         output bit col_flag[SPARES]);
+    row_flag[0] = defect_word[mem].row0;
+    row_flag[1] = defect_word[mem].row1;
+    col_flag[0] = defect_word[mem].col0;
+    col_flag[1] = defect_word[mem].col1;
+  endfunction
+
+  // Split a memory's reads into defective spares, forced lines and loose cells. The line of
+  // a flagged spare still in the collar is forced whether or not it fails.
   function automatic void classify(int mem, output bit forced_rows[int],
                                    output bit forced_cols[int], output cell_t cells[$],
                                    output int free_rows, output int free_cols);
     int active_rows[$];
     int active_cols[$];
     int mux_log2;
+    bit row_flag[SPARES];
+    bit col_flag[SPARES];
+    bit used_row_en[SPARES];
+    int used_row_at[SPARES];
+    bit used_col_en[SPARES];
+    int used_col_at[SPARES];
     active_lines(mem, active_rows, active_cols);
+    flagged_spares(mem, row_flag, col_flag);
+    used_row_en[0] = in_use_word[mem].row0_en;
+    used_row_at[0] = int'(in_use_word[mem].row0);
+    used_row_en[1] = in_use_word[mem].row1_en;
+    used_row_at[1] = int'(in_use_word[mem].row1);
+    used_col_en[0] = in_use_word[mem].col0_en;
+    used_col_at[0] = int'(in_use_word[mem].col0);
+    used_col_en[1] = in_use_word[mem].col1_en;
+    used_col_at[1] = int'(in_use_word[mem].col1);
     mux_log2 = int'(MEM_TABLE[mem].mux_log2);
     forced_rows.delete();
     forced_cols.delete();
     cells.delete();
+    free_rows = 0;
+    free_cols = 0;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      if (used_row_en[spare] && row_flag[spare]) forced_rows[used_row_at[spare]] = 1'b1;
+      if (used_col_en[spare] && col_flag[spare]) forced_cols[used_col_at[spare]] = 1'b1;
+      if (!used_row_en[spare] && !row_flag[spare]) free_rows++;
+      if (!used_col_en[spare] && !col_flag[spare]) free_cols++;
+    end
     foreach (reads[index]) begin
       read_t read;
       read = reads[index];
@@ -231,8 +267,37 @@ module tb_rl_bira;
         end
       end
     end
-    free_rows = SPARES - active_rows.size();
-    free_cols = SPARES - active_cols.size();
+  endfunction
+
+  // Defective flags the analysis must hold after the run: the flags it started from, every
+  // active row spare whose row fails, and every active column spare with a failing cell of
+  // a narrow read outside the active spare rows
+  function automatic spare_flags_t expected_flags(int mem);
+    int active_rows[$];
+    int active_cols[$];
+    bit row_hit[int];
+    bit col_hit[int];
+    int mux_log2;
+    spare_flags_t flags;
+    active_lines(mem, active_rows, active_cols);
+    mux_log2 = int'(MEM_TABLE[mem].mux_log2);
+    foreach (reads[index]) begin
+      read_t read;
+      read = reads[index];
+      if (read.mem != mem) continue;
+      row_hit[read.row] = 1'b1;
+      if (in_list(active_rows, read.row) || (read.bit_total >= 3)) continue;
+      for (int part = 0; part < read.bit_total; part++) begin
+        col_hit[((part == 0 ? read.first_bit : read.second_bit) << mux_log2) |
+                read.column_address] = 1'b1;
+      end
+    end
+    flags = defect_word[mem];
+    if (in_use_word[mem].row0_en && row_hit.exists(int'(in_use_word[mem].row0))) flags.row0 = 1;
+    if (in_use_word[mem].row1_en && row_hit.exists(int'(in_use_word[mem].row1))) flags.row1 = 1;
+    if (in_use_word[mem].col0_en && col_hit.exists(int'(in_use_word[mem].col0))) flags.col0 = 1;
+    if (in_use_word[mem].col1_en && col_hit.exists(int'(in_use_word[mem].col1))) flags.col1 = 1;
+    return flags;
   endfunction
 
   // Exhaustive search over the lines of the smaller dimension
@@ -311,6 +376,8 @@ module tb_rl_bira;
     int used_row_at[SPARES];
     bit used_col_en[SPARES];
     int used_col_at[SPARES];
+    bit row_flag[SPARES];
+    bit col_flag[SPARES];
     bit ok;
     ok = 1'b1;
     classify(mem, forced_rows, forced_cols, cells, free_rows, free_cols);
@@ -332,8 +399,11 @@ module tb_rl_bira;
     used_col_at[0] = int'(in_use_word[mem].col0);
     used_col_en[1] = in_use_word[mem].col1_en;
     used_col_at[1] = int'(in_use_word[mem].col1);
-    // Good active spares are kept, defective ones are switched off
+    // Good active spares are kept, defective and flagged ones are switched off
+    flagged_spares(mem, row_flag, col_flag);
     for (int spare = 0; spare < SPARES; spare++) begin
+      if (row_flag[spare] && row_en[spare]) ok = 1'b0;
+      if (col_flag[spare] && col_en[spare]) ok = 1'b0;
       if (used_row_en[spare]) begin
         if (forced_rows.exists(used_row_at[spare])) begin
           if (row_en[spare]) ok = 1'b0;
@@ -394,6 +464,32 @@ module tb_rl_bira;
     in_use_word[mem] = word;
   endfunction
 
+  // Random defective flags, sometimes every spare of one kind
+  function automatic void random_flags(int mem, int percent);
+    spare_flags_t flags;
+    flags = '0;
+    if (pick(100) < percent) begin
+      case (pick(4))
+        0: begin
+          flags.row0 = 1'b1;
+          flags.row1 = 1'b1;
+        end
+        1: begin
+          flags.col0 = 1'b1;
+          flags.col1 = 1'b1;
+        end
+        default: begin
+          flags.row0 = (pick(3) == 0);
+          flags.row1 = (pick(3) == 0);
+          flags.col0 = (pick(3) == 0);
+          flags.col1 = (pick(3) == 0);
+        end
+      endcase
+      flagged_maps++;
+    end
+    defect_word[mem] = flags;
+  endfunction
+
   function automatic void add_full_row(int mem, int row);
     for (int column = 0; column < columns_of(mem); column++) add_cell(mem, row, column);
   endfunction
@@ -413,6 +509,7 @@ module tb_rl_bira;
     rows = rows_of(mem);
     columns = columns_of(mem);
     random_in_use(mem, 30);
+    random_flags(mem, 25);
     kind = pick(6);
     for (int index = 0; index < 4; index++) begin
       row_pool[index] = pick(rows);
@@ -541,7 +638,10 @@ module tb_rl_bira;
   // Start the analysis of a run
   task automatic start_run(logic [NUM_MEM-1:0] lanes);
     @(negedge clk);
-    for (int mem = 0; mem < NUM_MEM; mem++) bira_bus.in_use[mem] = in_use_word[mem];
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      bira_bus.in_use[mem] = in_use_word[mem];
+      bira_bus.in_defect[mem] = defect_word[mem];
+    end
     bira_bus.run_start = 1'b1;
     bira_bus.run_lanes = lanes;
     @(negedge clk);
@@ -590,7 +690,7 @@ module tb_rl_bira;
   endtask
 
   function automatic void dump_map(int mem);
-    $display("  memory %0d in use %h", mem, in_use_word[mem]);
+    $display("  memory %0d in use %h flags %b", mem, in_use_word[mem], defect_word[mem]);
     foreach (reads[index]) begin
       if (reads[index].mem != mem) continue;
       $display("  read row %0d column address %0d bits %0d first %0d second %0d", reads[index].row,
@@ -608,6 +708,12 @@ module tb_rl_bira;
       failing = 1'b0;
       foreach (reads[index]) begin
         if (reads[index].mem == mem) failing = 1'b1;
+      end
+      if (bira_bus.defective[mem] != expected_flags(mem)) begin
+        flag_error_count++;
+        report_error($sformatf("memory %0d defective flags %b, expected %b", mem,
+                               bira_bus.defective[mem], expected_flags(mem)));
+        dump_map(mem);
       end
       if (aborted_lanes[mem]) begin
         if (bira_bus.analyzed[mem]) report_error($sformatf("memory %0d analyzed after abort", mem));
@@ -666,7 +772,10 @@ module tb_rl_bira;
 
   function automatic void clear_maps();
     fail_cells.delete();
-    for (int mem = 0; mem < NUM_MEM; mem++) in_use_word[mem] = '0;
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      in_use_word[mem] = '0;
+      defect_word[mem] = '0;
+    end
   endfunction
 
   // Random maps over random sets of memories
@@ -849,6 +958,93 @@ module tb_rl_bira;
     finish_case("defective active spares");
   endtask
 
+  // Keep the flags of the last run as the repair unit does, and apply its allocation
+  function automatic void keep_flags(int mem, bit apply);
+    defect_word[mem] = defect_word[mem] | bira_bus.defective[mem];
+    if (apply) in_use_word[mem] = bira_bus.allocation[mem];
+  endfunction
+
+  task automatic run_memory(int mem);
+    logic [NUM_MEM-1:0] lanes;
+    lanes = '0;
+    lanes[mem] = 1'b1;
+    stick_percent = 100;
+    gap_percent = 0;
+    run_round('0, lanes, 1'b1, 1'b0);
+  endtask
+
+  // A spare found defective stays out of later runs
+  task automatic test_flags_across_runs();
+    int mem;
+    mem = 6;
+    for (int variant = 0; variant < 3; variant++) begin
+      // Find spare row 0 defective
+      clear_maps();
+      in_use_word[mem].row0_en = 1'b1;
+      in_use_word[mem].row0 = 5;
+      add_cell(mem, 5, 3);
+      run_memory(mem);
+      if (!bira_bus.defective[mem].row0) report_error($sformatf("variant %0d: row 0 not flagged",
+                                                               variant));
+      keep_flags(mem, variant != 1);
+
+      // Soft reset of the analysis, flags kept outside it
+      if (variant == 2) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        @(negedge clk);
+        if (bira_bus.defective[mem] != '0) report_error("analysis flags survived its reset");
+      end
+
+      // A new failure that would have taken spare row 0
+      fail_cells.delete();
+      if (variant == 1) begin
+        add_cell(mem, 5, 3);
+        add_cell(mem, 30, 7);
+      end else begin
+        add_full_row(mem, 20);
+      end
+      run_memory(mem);
+      if (!bira_bus.defective[mem].row0) report_error($sformatf("variant %0d: flag lost",
+                                                               variant));
+      if (bira_bus.allocation[mem].row0_en) begin
+        report_error($sformatf("variant %0d: defective row 0 allocated again", variant));
+      end
+      if ((variant != 1) && bira_bus.repairable[mem]) begin
+        report_error($sformatf("variant %0d: repairable with a defective spare row", variant));
+      end
+      if ((variant == 1) && !bira_bus.repairable[mem]) begin
+        report_error("flagged active spare row not replaced");
+      end
+    end
+
+    // Every spare of one kind defective
+    for (int variant = 0; variant < 4; variant++) begin
+      clear_maps();
+      if (variant < 2) begin
+        defect_word[mem].col0 = 1'b1;
+        defect_word[mem].col1 = 1'b1;
+      end else begin
+        defect_word[mem].row0 = 1'b1;
+        defect_word[mem].row1 = 1'b1;
+      end
+      add_cell(mem, 1, 1);
+      add_cell(mem, 2, 2);
+      if (variant == 1) add_cell(mem, 3, 4);
+      if (variant == 3) add_cell(mem, 1, 6);
+      run_memory(mem);
+      if ((variant == 0 || variant == 2) && !bira_bus.repairable[mem]) begin
+        report_error($sformatf("kind variant %0d: not repaired by the other kind", variant));
+      end
+      if ((variant == 1 || variant == 3) && bira_bus.repairable[mem]) begin
+        report_error($sformatf("kind variant %0d: repairable beyond the usable spares", variant));
+      end
+    end
+    finish_case("defective flags across runs");
+  endtask
+
   // Reset in the middle of an event stream
   task automatic test_reset_in_traffic();
     logic [NUM_MEM-1:0] lanes;
@@ -910,6 +1106,8 @@ module tb_rl_bira;
     false_repairable_count = 0;
     missed_count = 0;
     allocation_error_count = 0;
+    flag_error_count = 0;
+    flagged_maps = 0;
     events_sent = 0;
     event_cycles = 0;
     stick_percent = 50;
@@ -917,21 +1115,26 @@ module tb_rl_bira;
     rst_n = 1'b0;
     idle_inputs();
     clear_maps();
-    for (int mem = 0; mem < NUM_MEM; mem++) bira_bus.in_use[mem] = '0;
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      bira_bus.in_use[mem] = '0;
+      bira_bus.in_defect[mem] = '0;
+    end
     $display("tb_rl_bira: %0d memories, seed %0d, %0d maps", NUM_MEM, seed, MAPS);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
     test_bridged_wordlines();
     test_defective_spares();
+    test_flags_across_runs();
     test_stuck_columns();
     test_reset_in_traffic();
     test_random_maps();
 
     $display("maps %0d, repairable by model %0d, repaired by design %0d", maps,
              model_repairable_count, design_repaired_count);
-    $display("false repairable %0d, missed %0d, allocation errors %0d", false_repairable_count,
-             missed_count, allocation_error_count);
+    $display("false repairable %0d, missed %0d, allocation errors %0d, flag errors %0d",
+             false_repairable_count, missed_count, allocation_error_count, flag_error_count);
+    $display("maps with defective flags %0d", flagged_maps);
     $display("events %0d in %0d cycles", events_sent, event_cycles);
     if (false_repairable_count == 0) begin
       passed++;
