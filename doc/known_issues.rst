@@ -22,9 +22,14 @@ Design
        DiagRSMarch a stuck bit in the middle of a word has been called unrepairable (probe on
        a 16-bit serial memory). Locating the bit by combining a left and a right shift pass,
        as the bidirectional serial interface allows, is not built.
-   * - Defective spares are not remembered
-     - A spare found defective is left out of that run's allocation only, so a later run may
-       allocate it again.
+   * - Defective-spare flags not yet tested at the top level
+     - The flags are built (rl_bira, rl_repair, ``SPARE_DEFECT``, version 2 eFuse image) and
+       the rl_bira unit testbench checks them against its own exhaustive search, including a
+       second run after a spare was flagged, a reset of the analysis between runs and every
+       spare of one kind flagged. The top-level tests (a second run whose new failure would
+       have taken the flagged spare, the merged image written back through the eFuse model
+       and a power-on that avoids the spare, soft reset between runs) and the model's part
+       are not on this branch yet. The repair campaign was not rerun after the change.
    * - Size of the comparator lanes
      - The 64 comparator lanes of the default build hold about 118,000 flops (count from the
        declarations), above the planned 110,000 flops for the whole block. The fail arbiter is
@@ -59,6 +64,10 @@ Checks not yet run or not yet passing
        log invariants pass when run alone. The log conservation proof is bounded at depth 20,
        the rejection proof is bounded at depth 16, and the budget proof and the deeper lane
        proofs did not finish within the per-task limit on a loaded machine.
+   * - ``fuse_load`` and ``reg_unmapped``
+     - Expected to fail until their expectations follow the eFuse image and register map
+       sections: ``fuse_load`` takes a version 2 header as a wrong version, and
+       ``reg_unmapped`` takes ``SPARE_DEFECT`` (0x0DC) as unmapped. Not run after the change.
    * - ``make coverage``
      - Not measured against the 90% line and branch target.
    * - Mutants

@@ -39,8 +39,10 @@ columns per memory, and applies soft repairs from an eFuse image and from its ow
 - A 64-entry fail log that merges identical failures, counts every dropped observation, drains
   to a record stream or through per-source holding registers, and can hold the groups when full.
 - Built-in redundancy analysis (online must-repair, pivoting at group end), per-memory verdicts.
-- eFuse image load with CRC-32, merge with new repairs, soft-repair chain shift and verify, and
-  a power-on sequence started by `autostart`.
+- Defective-spare flags kept until core reset and never allocated again, carried in the eFuse
+  image (version 2) so that the next power-on avoids those spares too.
+- eFuse image load with CRC-32 (versions 1 and 2), merge with new repairs, soft-repair chain
+  shift and verify, and a power-on sequence started by `autostart`.
 - Build parameters remove rl_bira, the serial collar or the TAP.
 
 The interface is specified in `doc/interface.rst`, the review of the plan is in
