@@ -97,11 +97,11 @@ module rl_regfile
     input  logic    [    NUM_MEM-1:0] mem_fail,
 
     // Repair readout
-    input repair_t                   repair_word,
-    input spare_flags_t              spare_defect,
-    input logic                      fuse_valid,
-    input logic    [           31:0] image_data,
-    input logic    [FUSE_ADDR_W-1:0] image_length,
+    input repair_t                        repair_word,
+    input spare_flags_t                   spare_defect,
+    input logic                           fuse_valid,
+    input logic         [           31:0] image_data,
+    input logic         [FUSE_ADDR_W-1:0] image_length,
 
     // Results
     input verdict_e [NUM_MEM-1:0] verdict,

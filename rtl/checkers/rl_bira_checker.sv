@@ -11,17 +11,17 @@ module rl_bira_checker
     input logic rst_n,
 
     // Ports of the analysis
-    input logic                      event_valid,
-    input logic                      event_ready,
-    input fail_event_t               event_data,
-    input logic                      run_start,
-    input logic        [NUM_MEM-1:0] run_lanes,
-    input logic                      group_end,
-    input logic        [NUM_MEM-1:0] end_lanes,
-    input logic                      complete,
-    input logic                      busy,
-    input repair_t     [NUM_MEM-1:0] allocation,
-    input logic        [NUM_MEM-1:0] analyzed,
+    input logic                       event_valid,
+    input logic                       event_ready,
+    input fail_event_t                event_data,
+    input logic                       run_start,
+    input logic         [NUM_MEM-1:0] run_lanes,
+    input logic                       group_end,
+    input logic         [NUM_MEM-1:0] end_lanes,
+    input logic                       complete,
+    input logic                       busy,
+    input repair_t      [NUM_MEM-1:0] allocation,
+    input logic         [NUM_MEM-1:0] analyzed,
     input spare_flags_t [NUM_MEM-1:0] defective,
 
     // Internal state

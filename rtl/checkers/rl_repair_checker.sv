@@ -40,7 +40,7 @@ module rl_repair_checker
 
   localparam int WAIT_W = $clog2(ACK_LIMIT + 1);
 
-  logic [ WAIT_W-1:0] wait_cycles;
+  logic [WAIT_W-1:0] wait_cycles;
   logic [COUNT_W-1:0] shift_count;
   spare_flags_t [NUM_MEM-1:0] analysis_seen;
   logic [NUM_MEM-1:0] target_flagged;

@@ -97,18 +97,33 @@ module rl_repair
   // Repair word of one memory with no line on a flagged spare
   function automatic repair_t settle_word(repair_t kept, repair_t added, spare_flags_t flags);
     repair_t settled;
+    logic [SPARE_LINES-1:0] kept_en;
+    logic [SPARE_LINES-1:0] added_en;
+    logic [SPARE_LINES-1:0] flagged;
     logic [SPARE_LINES-1:0] out_en;
+    lines_t kept_lines;
+    lines_t added_lines;
     lines_t out;
-    settle_lines({kept.row1_en, kept.row0_en}, {kept.row1, kept.row0},
-                 {added.row1_en, added.row0_en}, {added.row1, added.row0},
-                 {flags.row1, flags.row0}, out_en, out);
+
+    // Rows
+    kept_en = {kept.row1_en, kept.row0_en};
+    kept_lines = {kept.row1, kept.row0};
+    added_en = {added.row1_en, added.row0_en};
+    added_lines = {added.row1, added.row0};
+    flagged = {flags.row1, flags.row0};
+    settle_lines(kept_en, kept_lines, added_en, added_lines, flagged, out_en, out);
     settled.row0_en = out_en[0];
     settled.row0 = out[0];
     settled.row1_en = out_en[1];
     settled.row1 = out[1];
-    settle_lines({kept.col1_en, kept.col0_en}, {ADDR_W'(kept.col1), ADDR_W'(kept.col0)},
-                 {added.col1_en, added.col0_en}, {ADDR_W'(added.col1), ADDR_W'(added.col0)},
-                 {flags.col1, flags.col0}, out_en, out);
+
+    // Columns
+    kept_en = {kept.col1_en, kept.col0_en};
+    kept_lines = {ADDR_W'(kept.col1), ADDR_W'(kept.col0)};
+    added_en = {added.col1_en, added.col0_en};
+    added_lines = {ADDR_W'(added.col1), ADDR_W'(added.col0)};
+    flagged = {flags.col1, flags.col0};
+    settle_lines(kept_en, kept_lines, added_en, added_lines, flagged, out_en, out);
     settled.col0_en = out_en[0];
     settled.col0 = PHYS_COL_W'(out[0]);
     settled.col1_en = out_en[1];

@@ -288,8 +288,7 @@ module tb_rl_bira;
       row_hit[read.row] = 1'b1;
       if (in_list(active_rows, read.row) || (read.bit_total >= 3)) continue;
       for (int part = 0; part < read.bit_total; part++) begin
-        col_hit[((part == 0 ? read.first_bit : read.second_bit) << mux_log2) |
-                read.column_address] = 1'b1;
+        col_hit[((part==0?read.first_bit : read.second_bit)<<mux_log2)|read.column_address] = 1'b1;
       end
     end
     flags = defect_word[mem];
@@ -469,7 +468,9 @@ module tb_rl_bira;
     spare_flags_t flags;
     flags = '0;
     if (pick(100) < percent) begin
-      case (pick(4))
+      case (pick(
+          4
+      ))
         0: begin
           flags.row0 = 1'b1;
           flags.row1 = 1'b1;
@@ -711,8 +712,14 @@ module tb_rl_bira;
       end
       if (bira_bus.defective[mem] != expected_flags(mem)) begin
         flag_error_count++;
-        report_error($sformatf("memory %0d defective flags %b, expected %b", mem,
-                               bira_bus.defective[mem], expected_flags(mem)));
+        report_error($sformatf(
+                     "memory %0d defective flags %b, expected %b",
+                     mem,
+                     bira_bus.defective[mem],
+                     expected_flags(
+                         mem
+                     )
+                     ));
         dump_map(mem);
       end
       if (aborted_lanes[mem]) begin
@@ -984,8 +991,8 @@ module tb_rl_bira;
       in_use_word[mem].row0 = 5;
       add_cell(mem, 5, 3);
       run_memory(mem);
-      if (!bira_bus.defective[mem].row0) report_error($sformatf("variant %0d: row 0 not flagged",
-                                                               variant));
+      if (!bira_bus.defective[mem].row0)
+        report_error($sformatf("variant %0d: row 0 not flagged", variant));
       keep_flags(mem, variant != 1);
 
       // Soft reset of the analysis, flags kept outside it
@@ -1007,8 +1014,7 @@ module tb_rl_bira;
         add_full_row(mem, 20);
       end
       run_memory(mem);
-      if (!bira_bus.defective[mem].row0) report_error($sformatf("variant %0d: flag lost",
-                                                               variant));
+      if (!bira_bus.defective[mem].row0) report_error($sformatf("variant %0d: flag lost", variant));
       if (bira_bus.allocation[mem].row0_en) begin
         report_error($sformatf("variant %0d: defective row 0 allocated again", variant));
       end
