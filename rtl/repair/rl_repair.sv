@@ -133,18 +133,17 @@ module rl_repair
 
   assign abort = cmd.abort && (state != REPAIR_IDLE);
 
-  // Words to apply, per memory
-  always_comb begin
-    for (int mem = 0; mem < NUM_MEM; mem++) begin
-      fuse_entry[mem] = (fuse_valid && fuse_named[mem]) ? fuse_word[mem] : '0;
-      if (!merge) begin
-        target[mem] = settle_word(fuse_entry[mem], '0, defective[mem]);
-      end else if (bira.analyzed[mem]) begin
-        target[mem] = settle_word(bira.allocation[mem], '0, defective[mem]);
-      end else begin
-        target[mem] = settle_word(applied[mem], fuse_entry[mem], defective[mem]);
-      end
-    end
+  // Words to apply, per memory. Each memory has its own block to keep the loops of the
+  // settle function out of one large unrolled block.
+  for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_target
+    repair_t kept_word;
+    repair_t added_word;
+
+    assign fuse_entry[mem] = (fuse_valid && fuse_named[mem]) ? fuse_word[mem] : '0;
+    assign kept_word = !merge ? fuse_entry[mem] :
+        (bira.analyzed[mem] ? bira.allocation[mem] : applied[mem]);
+    assign added_word = (merge && !bira.analyzed[mem]) ? fuse_entry[mem] : '0;
+    assign target[mem] = settle_word(kept_word, added_word, defective[mem]);
   end
 
   // Keep the defective-spare flags until core reset
