@@ -30,6 +30,23 @@ Design
    * - Defective spares are not remembered
      - A spare found defective is left out of that run's allocation only, so a later run may
        allocate it again.
+   * - Serial groups locate the wrong bit of a stuck cell
+     - In a serial pass every position shifts through the faulty cell, so the first failing
+       position of a pass is usually the bit at the shift end (W-1 for a left shift, 0 for a
+       right shift) or a neighbour of the fault, not the faulty bit. Later positions are marked
+       suspect and kept from rl_bira, but the located bit can still be wrong, so rl_bira may
+       spend a spare column on a good column and call the memory repairable, and with
+       DiagRSMarch a stuck bit in the middle of a word has been called unrepairable (probe on
+       a 16-bit serial memory). Locating the bit by combining a left and a right shift pass,
+       as the bidirectional serial interface allows, is not built.
+   * - Defective-spare flags not yet tested at the top level
+     - The flags are built (rl_bira, rl_repair, ``SPARE_DEFECT``, version 2 eFuse image) and
+       the rl_bira unit testbench checks them against its own exhaustive search, including a
+       second run after a spare was flagged, a reset of the analysis between runs and every
+       spare of one kind flagged. The top-level tests (a second run whose new failure would
+       have taken the flagged spare, the merged image written back through the eFuse model
+       and a power-on that avoids the spare, soft reset between runs) and the model's part
+       are not on this branch yet. The repair campaign was not rerun after the change.
    * - Size of the comparator lanes
      - The 64 comparator lanes of the default build hold 117,000 flops (Yosys count after
        ``proc`` and ``opt`` of the flattened default build, not ``make synth``), above the
@@ -78,6 +95,10 @@ Checks not yet run or not yet passing
        log invariants pass when run alone. The log conservation proof is bounded at depth 20,
        the rejection proof is bounded at depth 16, and the budget proof and the deeper lane
        proofs did not finish within the per-task limit on a loaded machine.
+   * - ``fuse_load`` and ``reg_unmapped``
+     - Expected to fail until their expectations follow the eFuse image and register map
+       sections: ``fuse_load`` takes a version 2 header as a wrong version, and
+       ``reg_unmapped`` takes ``SPARE_DEFECT`` (0x0DC) as unmapped. Not run after the change.
    * - ``make coverage``
      - Not measured. The flow is in place (tests run on coverage builds, cover points in
        ``dv/cover/``, the report in ``scripts/coverage.py``), but no whole-suite run finished:
