@@ -306,6 +306,163 @@ package tb_model_pkg;
     return 1'b0;
   endfunction
 
+  function automatic bit holds(int values[$], int value);
+    foreach (values[i]) if (values[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Spare analysis with defective flags, flag order row 0, row 1, column 0, column 1. A
+  // flagged active spare gives up its line at the start of the run, and a failure on the line
+  // of a good active spare flags it and moves its line. cell_read groups the cells of one
+  // read, because a read with three or more failing bits never flags a spare column.
+  function automatic bit analyse_spares(int cell_row[$], int cell_column[$],
+                                        longint unsigned cell_read[$], bit row_en[2],
+                                        int spare_row[2], bit column_en[2], int spare_column[2],
+                                        bit flag_in[4], output bit flag_out[4]);
+    int moved_rows[$];
+    int moved_columns[$];
+    int left_row[$];
+    int left_column[$];
+    int candidate_rows[$];
+    int read_bits[longint unsigned];
+    int rows_free;
+    int columns_free;
+    int count;
+
+    flag_out = flag_in;
+
+    // Lines of flagged active spares that no good active spare serves
+    for (int s = 0; s < 2; s++) begin
+      bit served;
+      if (row_en[s] && flag_in[s]) begin
+        served = 1'b0;
+        for (int t = 0; t < 2; t++) begin
+          if (t != s && row_en[t] && !flag_in[t] && spare_row[t] == spare_row[s]) served = 1'b1;
+        end
+        if (!served && !holds(moved_rows, spare_row[s])) moved_rows.push_back(spare_row[s]);
+      end
+      if (column_en[s] && flag_in[2+s]) begin
+        served = 1'b0;
+        for (int t = 0; t < 2; t++) begin
+          if (t != s && column_en[t] && !flag_in[2+t] && spare_column[t] == spare_column[s]) begin
+            served = 1'b1;
+          end
+        end
+        if (!served && !holds(moved_columns, spare_column[s])) begin
+          moved_columns.push_back(spare_column[s]);
+        end
+      end
+    end
+
+    // Failing bits per read
+    foreach (cell_read[i]) begin
+      if (read_bits.exists(cell_read[i])) read_bits[cell_read[i]]++;
+      else read_bits[cell_read[i]] = 1;
+    end
+
+    // Failures on spare lines flag the spare, the rest are left for the search
+    foreach (cell_row[i]) begin
+      bit covered;
+      bit wide_read;
+      covered = 1'b0;
+      wide_read = i < cell_read.size() && read_bits[cell_read[i]] >= 3;
+      for (int s = 0; s < 2 && !covered; s++) begin
+        if (row_en[s] && !flag_in[s] && spare_row[s] == cell_row[i]) begin
+          flag_out[s] = 1'b1;
+          if (!holds(moved_rows, cell_row[i])) moved_rows.push_back(cell_row[i]);
+          covered = 1'b1;
+        end
+      end
+      if (!covered && holds(moved_rows, cell_row[i])) covered = 1'b1;
+      for (int s = 0; s < 2 && !covered && !wide_read; s++) begin
+        if (column_en[s] && !flag_in[2+s] && spare_column[s] == cell_column[i]) begin
+          flag_out[2+s] = 1'b1;
+          if (!holds(moved_columns, cell_column[i])) moved_columns.push_back(cell_column[i]);
+          covered = 1'b1;
+        end
+      end
+      if (!covered && holds(moved_columns, cell_column[i])) covered = 1'b1;
+      if (!covered) begin
+        left_row.push_back(cell_row[i]);
+        left_column.push_back(cell_column[i]);
+      end
+    end
+
+    // Moved lines take free spares that are not flagged
+    rows_free = 0;
+    columns_free = 0;
+    for (int s = 0; s < 2; s++) begin
+      if (!row_en[s] && !flag_in[s]) rows_free++;
+      if (!column_en[s] && !flag_in[2+s]) columns_free++;
+    end
+    rows_free -= moved_rows.size();
+    columns_free -= moved_columns.size();
+    if (rows_free < 0 || columns_free < 0) return 1'b0;
+
+    // Try every choice of up to rows_free rows
+    foreach (left_row[i]) begin
+      if (!holds(candidate_rows, left_row[i])) candidate_rows.push_back(left_row[i]);
+    end
+    count = candidate_rows.size();
+    for (int first = -1; first < count; first++) begin
+      for (int second = first; second < count; second++) begin
+        int used;
+        int columns[$];
+        if (second == first && first != -1) continue;
+        used = int'(first >= 0) + int'(second >= 0);
+        if (used > rows_free) continue;
+        foreach (left_row[i]) begin
+          bit row_covered;
+          row_covered = (first >= 0 && left_row[i] == candidate_rows[first]) ||
+              (second >= 0 && left_row[i] == candidate_rows[second]);
+          if (row_covered) continue;
+          if (!holds(columns, left_column[i])) columns.push_back(left_column[i]);
+        end
+        if (columns.size() <= columns_free) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Repair word settled against the flags before an apply: a line on a flagged spare moves
+  // to the lowest spare of its kind that the word leaves unused and that is not flagged,
+  // unless a good spare of that kind already carries it, and is dropped when none is left
+  function automatic void settle_spares(bit flag[4], inout bit row_en[2], inout int spare_row[2],
+                                        inout bit column_en[2], inout int spare_column[2]);
+    for (int kind = 0; kind < 2; kind++) begin
+      bit enable[2];
+      int line[2];
+      for (int s = 0; s < 2; s++) begin
+        enable[s] = kind == 0 ? row_en[s] : column_en[s];
+        line[s] = kind == 0 ? spare_row[s] : spare_column[s];
+      end
+      for (int s = 0; s < 2; s++) begin
+        bit carried;
+        int target;
+        if (!enable[s] || !flag[2*kind+s]) continue;
+        enable[s] = 1'b0;
+        carried = 1'b0;
+        for (int t = 0; t < 2; t++) begin
+          if (t != s && enable[t] && !flag[2*kind+t] && line[t] == line[s]) carried = 1'b1;
+        end
+        if (carried) continue;
+        target = -1;
+        for (int t = 1; t >= 0; t--) if (t != s && !enable[t] && !flag[2*kind+t]) target = t;
+        if (target >= 0) begin
+          enable[target] = 1'b1;
+          line[target] = line[s];
+        end
+      end
+      if (kind == 0) begin
+        row_en = enable;
+        spare_row = line;
+      end else begin
+        column_en = enable;
+        spare_column = line;
+      end
+    end
+  endfunction
+
   class tb_march_model;
     // Memory table and lane registers
     int num_mem;
@@ -336,6 +493,10 @@ package tb_model_pkg;
     bit group_in_run[MODEL_GROUPS];
     int cell_row[MODEL_MEM_MAX][$];
     int cell_column[MODEL_MEM_MAX][$];
+    longint unsigned cell_read[MODEL_MEM_MAX][$];
+
+    // Defective-spare flags, kept until core reset
+    bit spare_defect[MODEL_MEM_MAX][4];
     longint unsigned memory_observations[MODEL_MEM_MAX];
 
     // Collar copy of the last word of each serial memory
@@ -358,6 +519,7 @@ package tb_model_pkg;
         tested[m] = 1'b0;
         failed[m] = 1'b0;
         serial_copy[m] = '0;
+        spare_defect[m] = '{0, 0, 0, 0};
       end
     endfunction
 
@@ -380,6 +542,21 @@ package tb_model_pkg;
         failed[m] = 1'b0;
         serial_copy[m] = '0;
       end
+    endfunction
+
+    // Core reset clears the defective-spare flags, soft reset keeps them
+    function void clear_defects();
+      for (int m = 0; m < MODEL_MEM_MAX; m++) spare_defect[m] = '{0, 0, 0, 0};
+    endfunction
+
+    function logic [3:0] defect_flags(int memory);
+      return {spare_defect[memory][3], spare_defect[memory][2], spare_defect[memory][1],
+              spare_defect[memory][0]};
+    endfunction
+
+    // Flags loaded from a fuse image are added to those already set
+    function void load_defects(int memory, logic [3:0] flags);
+      for (int s = 0; s < 4; s++) if (flags[s]) spare_defect[memory][s] = 1'b1;
     endfunction
 
     function int group_cost(int group);
@@ -446,6 +623,9 @@ package tb_model_pkg;
           (fields.address & ((1 << mux_log2[fields.memory]) - 1));
       cell_row[fields.memory].push_back(row);
       cell_column[fields.memory].push_back(column);
+      fields.bit_index = 0;
+      fields.retest_class = 0;
+      cell_read[fields.memory].push_back(record_key(fields));
     endfunction
 
     // One compared read with its retests. For a serial memory only the bit at the serial
@@ -774,6 +954,7 @@ package tb_model_pkg;
         tb_mem_state state;
         cell_row[m].delete();
         cell_column[m].delete();
+        cell_read[m].delete();
         memory_observations[m] = 0;
         if (!(lane_enable[m] && group_mask[lane_group[m]])) continue;
         tested[m] = 1'b1;
@@ -788,17 +969,24 @@ package tb_model_pkg;
         run_memory(m, state, retest, state.now);
         if (!failed[m]) verdict[m] = VERDICT_PASS;
         else if (!has_bira) verdict[m] = VERDICT_FAIL;
-        else if (repairable(
-                cell_row[m],
-                cell_column[m],
-                state.spare_row_en,
-                state.spare_row,
-                state.spare_col_en,
-                state.spare_col
-            )) begin
-          verdict[m] = VERDICT_REPAIRABLE;
-        end else begin
-          verdict[m] = VERDICT_UNREPAIRABLE;
+        else begin
+          bit flags[4];
+          if (analyse_spares(
+                  cell_row[m],
+                  cell_column[m],
+                  cell_read[m],
+                  state.spare_row_en,
+                  state.spare_row,
+                  state.spare_col_en,
+                  state.spare_col,
+                  spare_defect[m],
+                  flags
+              )) begin
+            verdict[m] = VERDICT_REPAIRABLE;
+          end else begin
+            verdict[m] = VERDICT_UNREPAIRABLE;
+          end
+          spare_defect[m] = flags;
         end
       end
     endfunction

@@ -21,6 +21,7 @@ module tb_fuse_model
   int unsigned read_count = 0;
   int unsigned protocol_errors = 0;
   int unsigned abandoned_count = 0;
+  int unsigned programmed_count = 0;
   logic [FUSE_ADDR_W-1:0] last_address;
 
   bit busy = 1'b0;
@@ -36,6 +37,34 @@ module tb_fuse_model
   task automatic clear_image(input logic [FUSE_DATA_W-1:0] fill);
     foreach (image[index]) image[index] = fill;
   endtask
+
+  // Unprogrammed fuses read 0
+  task automatic blank();
+    foreach (image[index]) image[index] = '0;
+    programmed_count = 0;
+  endtask
+
+  // Program words from the first word on. A fuse can only be blown, so a bit that would have
+  // to return to 0 is counted in conflicts and stays 1.
+  task automatic program_words(input logic [FUSE_DATA_W-1:0] words[$], output int unsigned conflicts);
+    conflicts = 0;
+    foreach (words[index]) begin
+      if (index >= IMAGE_WORDS) begin
+        conflicts++;
+        continue;
+      end
+      conflicts += $countones(image[index] & ~words[index]);
+      image[index] |= words[index];
+      programmed_count++;
+    end
+  endtask
+
+  // Image words up to and including the CRC of a version 1 or 2 image
+  function automatic int unsigned image_length();
+    int unsigned per_entry;
+    per_entry = image[0][15:8] == 8'd2 ? 3 : 2;
+    return 2 + per_entry * int'(image[0][7:0]);
+  endfunction
 
   // Serve one request at a time. The acknowledge is one cycle long, and the request is
   // looked at again only in the cycle after it, when the design has seen the acknowledge.

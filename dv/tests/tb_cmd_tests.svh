@@ -676,7 +676,7 @@ task automatic test_fuse_load();
   expect_fuse_load(ST_FUSE_CRC, "one bit flipped");
   fuse_write_words('{{16'hF05F, FUSE_VERSION, 8'd0}});
   expect_fuse_load(ST_FUSE_HEADER, "wrong magic");
-  fuse_write_words('{{FUSE_MAGIC, 8'h02, 8'd0}});
+  fuse_write_words('{{FUSE_MAGIC, 8'h03, 8'd0}});
   expect_fuse_load(ST_FUSE_HEADER, "wrong version");
   fuse_write_words('{{FUSE_MAGIC, FUSE_VERSION, 8'(NUM_MEM + 1)}});
   expect_fuse_load(ST_FUSE_HEADER, "too many entries");

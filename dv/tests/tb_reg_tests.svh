@@ -89,6 +89,7 @@ function automatic void build_register_map();
   add_register(REG_IMAGE_INDEX, "IMAGE_INDEX", ACCESS_RW, 0, 32'hFF, 0);
   add_register(REG_IMAGE_DATA, "IMAGE_DATA", ACCESS_RO, 0, 0, 0);
   add_register(REG_IMAGE_LEN, "IMAGE_LEN", ACCESS_RO, 0, 0, 0);
+  add_register(12'h0DC, "SPARE_DEFECT", ACCESS_RO, 0, 0, 0);
   for (int index = 0; index < NUM_MEM; index++) begin
     add_register(REG_LANE + APB_ADDR_W'(4 * index), $sformatf("LANE[%0d]", index), ACCESS_RW,
                  lane_reset(index), 32'hF1F, 1);

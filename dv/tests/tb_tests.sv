@@ -14,6 +14,7 @@ int unsigned bad_command_worst = 0;
 `include "tb_reset_tests.svh"
 `include "tb_tap_tests.svh"
 `include "model_tests.svh"
+`include "tb_gap_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
@@ -382,7 +383,7 @@ end
 
 initial begin : run_unknown
   wait (dispatch_ready);
-  if (!directed_test(test_name) && !model_test(test_name)) begin
+  if (!directed_test(test_name) && !model_test(test_name) && !gap_test(test_name)) begin
     check(1'b0, $sformatf("unknown test %s", test_name));
     dispatch_done = 1'b1;
   end
