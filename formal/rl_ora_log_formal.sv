@@ -114,6 +114,18 @@ module rl_ora_log_formal (
 
   always @(posedge clk) watch_key <= watch_key;
 
+  always_comb assume (key_possible(watch_key));
+
+  // Keys that the harness can make
+  function automatic logic key_possible(logic [RECORD_KEY_W-1:0] key);
+    record_t probe;
+    probe = '0;
+    probe[RECORD_KEY_W-1:0] = key;
+    probe.memory[2:0] = '0;
+    probe.retest_class = retest_class_e'({probe.retest_class[1], 1'b0});
+    return probe[RECORD_KEY_W-1:0] == '0;
+  endfunction
+
   // Count observations in and out at the ports
   logic [31:0] accepted_sum;
   logic [31:0] accepted_now;
@@ -206,8 +218,13 @@ module rl_ora_log_formal (
       assert (observed + search_sum == accepted_sum);
       assert (dropped == '0 || overflow);
 
-      // Unique keys
+      // Unique keys, all from the harness key space
       assert (!duplicate);
+      for (int index = 0; index < FIFO_DEPTH; index++) begin
+        assert (!entry_valid[index] || key_possible(entry_key[index]));
+      end
+      assert (!search_valid || key_possible(search_key));
+      assert (!update_valid || key_possible(update_key));
       assert ((watch_entries & (watch_entries - 1'b1)) == '0);
 
       // Occupancy

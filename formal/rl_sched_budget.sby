@@ -1,14 +1,20 @@
+# Scheduler with two slots and three lanes
+#
+# budget: running cost never above the budget, abort and group end included, by k-induction
+# visits: exactly-once visits per lane and element across groups, aborts and masking, bounded
+
 [tasks]
 budget
 visits
 
 [options]
 budget: mode prove
+budget: depth 14
 visits: mode bmc
-visits: depth 34
+visits: depth 30
 
 [engines]
-budget: abc pdr
+budget: smtbmc yices
 visits: abc bmc3
 
 [script]

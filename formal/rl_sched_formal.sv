@@ -4,15 +4,14 @@ module rl_sched_formal
   import rl_pkg::*;
 #(
     parameter int NUM_MEM = 3,
-    parameter int NUM_SLOT = 2,
-    parameter int NUM_GROUP_USED = 4
+    parameter int NUM_SLOT = 2
 ) (
     input logic clk,
 
     // Run requests and configuration, taken only between runs
     input logic                           start_request,
     input logic                           abort_request,
-    input logic      [NUM_GROUP_USED-1:0] mask_request,
+    input logic      [     NUM_GROUP-1:0] mask_request,
     input logic      [      BUDGET_W-1:0] budget_request,
     input lane_cfg_t [       NUM_MEM-1:0] lane_request,
 
@@ -86,7 +85,7 @@ module rl_sched_formal
       budget <= budget_request;
       for (int index = 0; index < NUM_MEM; index++) begin
         lane[index].enable <= lane_request[index].enable;
-        lane[index].group  <= lane_request[index].group % NUM_GROUP_USED;
+        lane[index].group  <= lane_request[index].group;
         lane[index].weight <= lane_request[index].weight;
       end
     end
@@ -105,7 +104,7 @@ module rl_sched_formal
 
   assign run_bus.start = start_request && rst_n && !run_bus.busy;
   assign run_bus.abort = abort_request;
-  assign run_bus.args.group_mask = NUM_GROUP'(mask_request);
+  assign run_bus.args.group_mask = mask_request;
   assign run_bus.args.program_select = PROG_UCODE;
   assign run_bus.args.retest = '0;
   assign run_bus.args.hold_on_full = 1'b0;

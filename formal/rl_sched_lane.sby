@@ -1,22 +1,34 @@
-# Lane address counters visit every address once per element, in order
+# Lane address counters: every step lands on its address in the element order, masked
+# steps and bit positions make no access
 
 [tasks]
-depth4_mux2
-depth6_mux2
-depth8_mux4
-depth5_mux1
+d4_mux2
+d3_mux1
+d6_mux2
+d8_mux4
+d4_mux4
+serial_d3_w2
+serial_d4_w3_mux2
+cover
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 20
 
 [engines]
-abc pdr
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
-depth4_mux2: read_slang -G DEPTH=4 -G MUX_LOG2=1 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
-depth6_mux2: read_slang -G DEPTH=6 -G MUX_LOG2=1 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
-depth8_mux4: read_slang -G DEPTH=8 -G MUX_LOG2=2 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
-depth5_mux1: read_slang -G DEPTH=5 -G MUX_LOG2=0 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+d4_mux2: read_slang -G DEPTH=4 -G MUX_LOG2=1 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+d3_mux1: read_slang -G DEPTH=3 -G MUX_LOG2=0 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+d6_mux2: read_slang -G DEPTH=6 -G MUX_LOG2=1 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+d8_mux4: read_slang -G DEPTH=8 -G MUX_LOG2=2 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+d4_mux4: read_slang -G DEPTH=4 -G MUX_LOG2=2 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+serial_d3_w2: read_slang -G DEPTH=3 -G MUX_LOG2=0 -G SERIAL=1 -G WIDTH=2 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+serial_d4_w3_mux2: read_slang -G DEPTH=4 -G MUX_LOG2=1 -G SERIAL=1 -G WIDTH=3 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
+cover: read_slang -G DEPTH=4 -G MUX_LOG2=1 -G SERIAL=1 -G WIDTH=2 --top rl_sched_lane_formal rl_pkg.sv rl_sched_lane.sv rl_sched_lane_formal.sv
 prep -top rl_sched_lane_formal
 
 [files]

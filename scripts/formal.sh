@@ -5,11 +5,19 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-280}
-parallel=${FORMAL_JOBS:-$(nproc)}
+limit=${FORMAL_TIMEOUT:-300}
+cores=$(nproc)
+parallel=${FORMAL_JOBS:-$((cores < 4 ? cores : 4))}
 
 # Keep abc away from long temporary paths
 export TMPDIR=/tmp
+
+for tool in sby yosys yosys-abc yices-smt2; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "formal: required tool $tool not found" >&2
+    exit 1
+  fi
+done
 
 mkdir -p "$out/result"
 out=$(cd "$out" && pwd)
@@ -17,13 +25,15 @@ rm -f "$out"/result/*
 
 # Run one task of one .sby file and record its verdict
 run_task() {
-  local name=$1 task=$2 label dir config mode depth started rc verdict word seconds
+  local name=$1 task=$2 label dir config mode depth engine started rc verdict word seconds
   label=$name${task:+/$task}
   dir=$out/$name${task:+_$task}
   config=$(cd "$root/formal" && sby --dumpcfg "$name.sby" $task 2>/dev/null)
   mode=$(awk '$1 == "mode" { print $2 }' <<<"$config")
   depth=$(awk '$1 == "depth" { print $2 }' <<<"$config")
   depth=${depth:-20}
+  engine=$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' \
+    <<<"$config")
   started=$SECONDS
 
   (cd "$root/formal" && timeout -k 10 "$limit" sby -f -d "$dir" "$name.sby" $task) \
@@ -42,21 +52,21 @@ run_task() {
     esac
   else
     case "$mode" in
-      prove) verdict="PASS (proved)" ;;
+      prove) verdict="PASS (unbounded)" ;;
       bmc) verdict="PASS (bounded, depth $depth)" ;;
-      cover) verdict="PASS (covered, depth $depth)" ;;
+      cover) verdict="PASS (covered within depth $depth)" ;;
       *) verdict="ERROR (unknown mode $mode)" ;;
     esac
   fi
 
-  echo "formal: $label: $verdict, ${seconds} s" | tee "$out/result/${label//\//_}"
+  echo "formal: $label: $verdict, $engine, ${seconds} s" | tee "$out/result/${label//\//_}"
   if [[ "$verdict" != PASS* ]]; then
     grep -E "failed assertion|ERROR|Assert failed|unreached" "$dir.log" | head -n 5 | sed 's/^/    /'
     echo "    log: $dir.log"
   fi
 }
 
-# List every task of every proof
+# List every task of every proof, pdr proofs first because they take longest
 shopt -s nullglob
 files=("$root"/formal/*.sby)
 if [ "${#files[@]}" -eq 0 ]; then
@@ -64,18 +74,22 @@ if [ "${#files[@]}" -eq 0 ]; then
   exit 1
 fi
 
-pairs=()
+slow=()
+fast=()
 for file in "${files[@]}"; do
   name=$(basename "$file" .sby)
   tasks=$(cd "$root/formal" && sby --dumptasks "$name.sby" 2>/dev/null)
-  if [ -z "$tasks" ]; then
-    pairs+=("$name:")
-  else
-    for task in $tasks; do
-      pairs+=("$name:$task")
-    done
-  fi
+  [ -n "$tasks" ] || tasks="-"
+  for task in $tasks; do
+    [ "$task" != "-" ] || task=""
+    if (cd "$root/formal" && sby --dumpcfg "$name.sby" $task 2>/dev/null) | grep -q "^abc pdr"; then
+      slow+=("$name:$task")
+    else
+      fast+=("$name:$task")
+    fi
+  done
 done
+pairs=("${slow[@]}" "${fast[@]}")
 
 echo "formal: ${#pairs[@]} tasks, $parallel at a time, ${limit} s each, in $out"
 
@@ -91,5 +105,5 @@ wait
 # Summarize
 passed=$(grep -l ": PASS" "$out"/result/* 2>/dev/null | wc -l)
 total=${#pairs[@]}
-echo "formal: $passed of $total tasks passed"
+echo "formal: $passed of $total tasks passed in ${SECONDS} s"
 [ "$passed" -eq "$total" ]

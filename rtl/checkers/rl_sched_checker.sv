@@ -5,7 +5,8 @@ module rl_sched_checker
 #(
     parameter int NUM_MEM = DEFAULT_NUM_MEM,
     parameter mem_cfg_t [NUM_MEM-1:0] MEM_TABLE = DEFAULT_MEM_TABLE[NUM_MEM-1:0],
-    parameter int NUM_SLOT = DEFAULT_NUM_SLOT
+    parameter int NUM_SLOT = DEFAULT_NUM_SLOT,
+    parameter bit HAS_SERIAL = BUILD_HAS_SERIAL
 ) (
     input logic clk,
     input logic rst_n,
@@ -131,6 +132,10 @@ module rl_sched_checker
     localparam int COUNT_W = $clog2(DEPTH + 2);
 
     localparam int INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int WIDTH = int'(MEM_TABLE[index].width);
+    localparam int MUX_LOG2 = int'(MEM_TABLE[index].mux_log2);
+    localparam int ROWS = DEPTH >> MUX_LOG2;
+    localparam bit SERIAL_LANE = HAS_SERIAL && MEM_TABLE[index].serial;
 
     logic op_valid;
     logic op_step;
@@ -145,6 +150,16 @@ module rl_sched_checker
     logic closed_q;
     logic [COUNT_W-1:0] closed_count_q;
     logic repeat_q;
+    logic [NUM_SLOT-1:0] select_q;
+    logic lane_op_valid;
+    logic lane_op_retest;
+    logic lane_op_down;
+    scheme_e lane_op_scheme;
+    logic [STEP_W-1:0] lane_op_step;
+    logic [BIT_W-1:0] lane_op_bit;
+    logic lane_in_range;
+    int order_index;
+    logic [ADDR_W-1:0] expected_address;
 
     // Find the op behind this request
     always_comb begin
@@ -200,6 +215,70 @@ module rl_sched_checker
       end
     end
 
+    // Operation behind this request, and the address of its step in the element order
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        select_q <= '0;
+      end else begin
+        select_q <= lane_assigned[index] ? lane_slot_select[index] : '0;
+      end
+    end
+
+    always_comb begin
+      lane_op_valid = 1'b0;
+      lane_op_retest = 1'b0;
+      lane_op_down = 1'b0;
+      lane_op_scheme = SCHEME_FAST_COLUMN;
+      lane_op_step = '0;
+      lane_op_bit = '0;
+      for (int slot = 0; slot < NUM_SLOT; slot++) begin
+        if (select_q[slot]) begin
+          lane_op_valid = op_q[slot].valid;
+          lane_op_retest = op_q[slot].retest;
+          lane_op_down = op_q[slot].down;
+          lane_op_scheme = op_q[slot].scheme;
+          lane_op_step = op_q[slot].step;
+          lane_op_bit = op_q[slot].bit_pos;
+        end
+      end
+      lane_in_range = (int'(lane_op_step) < DEPTH) && (!SERIAL_LANE || int'(lane_op_bit) < WIDTH);
+      order_index   = lane_op_down ? DEPTH - 1 - int'(lane_op_step) : int'(lane_op_step);
+      case (lane_op_scheme)
+        SCHEME_FAST_ROW: begin
+          expected_address = ADDR_W'((order_index % ROWS) * (1 << MUX_LOG2) + order_index / ROWS);
+        end
+        SCHEME_COMPLEMENT: begin
+          expected_address = ADDR_W'((order_index % 2 == 0) ? order_index / 2 :
+                                     DEPTH - 1 - order_index / 2);
+        end
+        default: expected_address = ADDR_W'(order_index);
+      endcase
+    end
+
+    // Masked steps and bit positions make no access, the lane's own ones always do
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_op_valid && !lane_op_retest |-> req[index].access == lane_in_range)
+    else
+      $error(
+          "lane %0d step %0d bit %0d access %0b",
+          index,
+          lane_op_step,
+          lane_op_bit,
+          req[index].access
+      );
+
+    // Every access of step k lands on the k-th address of the element order
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[index].access |-> lane_op_valid && req[index].address == expected_address)
+    else
+      $error(
+          "lane %0d step %0d address %0d, order gives %0d",
+          index,
+          lane_op_step,
+          req[index].address,
+          expected_address
+      );
+
     assert property (@(posedge clk) disable iff (!rst_n) req[index].access |-> test_mode[index])
     else $error("lane %0d request outside test mode", index);
 
@@ -217,9 +296,10 @@ module rl_sched_checker
 endmodule
 
 bind rl_sched rl_sched_checker #(
-    .NUM_MEM  (NUM_MEM),
-    .MEM_TABLE(MEM_TABLE),
-    .NUM_SLOT (NUM_SLOT)
+    .NUM_MEM   (NUM_MEM),
+    .MEM_TABLE (MEM_TABLE),
+    .NUM_SLOT  (NUM_SLOT),
+    .HAS_SERIAL(HAS_SERIAL)
 ) u_sched_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -21,6 +21,28 @@ module rl_tap_checker
     input logic                  cancel
 );
 
+  localparam int ANSWER_BOUND = 64;
+
+  logic waiting;
+  logic [6:0] wait_cycles;
+
+  // Count core cycles from a TAP access reaching the core to its acknowledge
+  always_ff @(posedge clk) begin
+    if (!rst_n || acknowledge) begin
+      waiting <= 1'b0;
+      wait_cycles <= '0;
+    end else if (waiting || core_request) begin
+      waiting <= waiting || grant;
+      wait_cycles <= (wait_cycles == '1) ? wait_cycles : wait_cycles + 1'b1;
+    end else begin
+      wait_cycles <= '0;
+    end
+  end
+
+  // Every TAP access, a rejected command included, is answered within the bound
+  answered_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < 7'(ANSWER_BOUND));
+
   // Payload stays stable while the request is pending, TRST only drops the request
   payload_stable :
   assert property (@(posedge tck) tck_request |=> !tck_request || ($stable(

@@ -63,7 +63,7 @@ The checks need Verilator 5, slang, Yosys with read_slang and SymbiYosys. CI run
 `bash .ci/run`, which installs the system packages it uses and then runs the check command:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 | target | what it does |
@@ -71,7 +71,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on every shipped build, checkers included. Waivers are in `lint/verilator_waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs (not in CI yet, see below) |
+| `make formal` | SymbiYosys proofs at small sizes, up to four at a time; one line per proof with its result, engine and depth, and a failure on any proof that fails, errors, times out or stays undecided (see `doc/verification.rst`) |
 | `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
 | `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
 
