@@ -1,17 +1,17 @@
-# Command writes end within 64 cycles and malformed commands are rejected
+# APB transfers end within 6 cycles and malformed commands are rejected, by k-induction
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 24
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -310,6 +310,24 @@ module rl_reject_formal
       assert (records == dut.u_cmd_exec.status_count);
       assert (in_flight == STATUS_W'(dut.queue_count) + STATUS_W'(dut.command_running));
 
+      // An issued APB access is in the register engine or being answered
+      assert (!dut.u_apb.issued || pready ||
+              (dut.u_regfile.request_valid && dut.u_regfile.request_source == SRC_APB));
+      assert (!(dut.u_regfile.request_valid && dut.u_regfile.request_source == SRC_APB) ||
+              dut.u_apb.issued);
+      assert (!pready || dut.u_apb.issued);
+
+      // Queued commands are well formed and the queue pointers agree with its count
+      assert (dut.u_cmd_exec.write_ptr == 2'(dut.u_cmd_exec.read_ptr + 2'(dut.queue_count)));
+      assert (dut.queue_count <= 3'(CMD_QUEUE_DEPTH));
+      for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
+        if (2'(slot - int'(dut.u_cmd_exec.read_ptr)) < 3'(dut.queue_count) ||
+            dut.queue_count == 3'(CMD_QUEUE_DEPTH)) begin
+          assert (dut.u_cmd_exec.queue[slot].opcode >= CMD_RUN);
+          assert (dut.u_cmd_exec.queue[slot].opcode <= CMD_SOFT_RESET);
+        end
+      end
+
       // Completion records and commands in flight never exceed the status FIFO
       assert ((STATUS_W + 1)'(in_flight) + (STATUS_W + 1)'(records) <=
               (STATUS_W + 1)'(STATUS_DEPTH));
