@@ -1,0 +1,127 @@
+Formal proofs
+=============
+
+The invariants that simulation misses most easily are proved with SymbiYosys on small
+instances of the units. Each proof drives a unit through its own ports from a harness in
+``formal/``. The harness plays the neighbouring units with free inputs, keeps only the rules
+that those units guarantee by design, and states each property as a one-expression check on
+registered state. The same properties are written as concurrent assertions in the bound
+checkers (``rtl/checkers``), which run in every Verilator test of ``make test``.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every ``formal/*.sby`` file, up to four at a time (set
+``FORMAL_JOBS`` to change this), each under a limit of 300 s (``FORMAL_TIMEOUT``). It prints
+one line per task with its result, its engine and its depth, and fails if any task fails,
+ends with an error, runs past its limit or stays undecided. A k-induction whose base case
+passes while its induction step fails is undecided, so it fails too. Logs and traces are
+written to ``build/formal``.
+
+A proof is unbounded when it holds in every reachable state (abc pdr, or k-induction with
+smtbmc). A bounded proof holds only in the first N cycles after reset, and its depth N is
+given in the table below. Cover tasks show that the harness reaches the cases that the
+proofs are about, and they fail if a cover statement is not reached within their depth.
+
+Proofs and depths
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Task
+     - Instance
+     - Property
+     - Engine and depth
+   * - ``rl_sched_lane`` ``d4_mux2``, ``d3_mux1``, ``d6_mux2``, ``d8_mux4``, ``d4_mux4``
+     - One parallel lane of depth 4, 3, 6, 8 and 4 with column-mux factor 2, 1, 2, 4 and
+       4. Elements of up to depth + 1 steps with one or two operations per step.
+     - Every access of step k lands on the k-th address of the element order, for
+       fast-column, fast-row and address complement, up and down. A plain access or second
+       read is made exactly on the steps below the lane's depth, so every address is
+       visited exactly once per element and masked steps make no access.
+     - abc pdr, unbounded
+   * - ``rl_sched_lane`` ``serial_d3_w2``, ``serial_d4_w3_mux2``
+     - One serial lane of depth 3 and width 2 (mux 1), and of depth 4 and width 3 (mux 2).
+       Groups of up to width + 1 bit positions.
+     - As above, and accesses are made exactly on the bit positions below the lane's width.
+     - abc pdr, unbounded
+   * - ``rl_sched_budget`` ``budget``
+     - ``rl_sched`` with two slots and three lanes, all 16 groups, any weights and budget,
+       abort at any cycle.
+     - The tokens in use never exceed the budget, including at abort and group end, and
+       equal the sum of the costs latched by the running groups.
+     - smtbmc k-induction of depth 14, unbounded
+   * - ``rl_sched_budget`` ``visits``
+     - As above, with lanes of depth 3, 4 and 2 in any grouping.
+     - Every lane visits each of its addresses exactly once per element, across groups of
+       mixed depth, slot reuse and aborts.
+     - abc bmc3, bounded, depth 30
+   * - ``rl_ora_log`` ``prove``
+     - Fail log with ``FIFO_DEPTH`` 4, keys from 16 values, repeat counts 0 or 255 at the
+       input, any readout by pop or stream.
+     - Keys in the FIFO are unique, the entry count matches the pointers, every drop is
+       counted once in ``dropped`` and sets the overflow flag, and every accepted
+       observation is counted.
+     - smtbmc k-induction of depth 1, unbounded
+   * - ``rl_ora_log`` ``bmc``
+     - As above.
+     - Conservation per key: observations accepted equal those read out, held in the
+       FIFO, in the pipeline and dropped, through merges, saturation and pops.
+     - smtbmc, bounded, depth 20
+   * - ``rl_ora_queue`` ``prove``
+     - One parallel comparator lane of width 2 with retest off and its full lane queue.
+     - Every failing read enters the queue exactly once, none is dropped while reads stop
+       within the hold latency, and each leaves in order with its mismatch vector and
+       address.
+     - smtbmc k-induction of depth 24, unbounded
+   * - ``rl_completion`` ``prove``
+     - Command executor with a watchdog of up to 3 cycles and run and repair sides that end
+       within 3 cycles of their stop or start.
+     - A running command ends within the watchdog plus the drain plus one cycle, aborted
+       or not. While commands are outstanding one completes at least every 8 cycles.
+       Every accepted command posts exactly one completion record, in order, and the
+       status FIFO never overflows.
+     - abc pdr, unbounded
+   * - ``rl_reject`` ``prove``
+     - ``rl_access`` without the TAP, 2 memories, any APB traffic that keeps to the
+       protocol.
+     - Every APB transfer ends within 6 cycles of its setup phase, and a malformed command
+       write ends with ``pslverr`` and is never queued. This is inside the 64-cycle bound
+       of the specification.
+     - smtbmc k-induction of depth 24, unbounded
+
+The harness rules are those of the neighbouring units: configuration registers hold still
+while a run is busy (the lock of the register file), a sequencer steps its positions in
+order and stalls at will, reads stop three cycles after a lane raises its hold (the slot
+hold register, the sequencer operation register and the lane request register), and the
+arbiter takes only what a lane offers and frees what it took. The lane queue proof runs with
+retest off, so the retest holders and the retest result store of the lane are covered by
+simulation only.
+
+Assertions in simulation
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Checker
+     - Properties that match the proofs
+   * - ``rl_sched_checker``
+     - Tokens in use never above the budget and equal to the costs taken, exactly-once
+       visits per element, the address of every access against the element order, masked
+       steps and bit positions
+   * - ``rl_ora_log_checker``
+     - Unique keys, occupancy, observation conservation through the log and through
+       readout, drops counted and flagged
+   * - ``rl_ora_checker``
+     - No push into a full lane queue or retest result store, conservation of failing bits
+       from the comparators to the log
+   * - ``rl_access_checker``
+     - APB transfers end within their bound, malformed command writes are rejected and
+       never queued, runs end within the watchdog and the stop time, one completion record
+       per accepted command in sequence order
+   * - ``rl_tap_checker``
+     - Every TAP access that reaches the core is answered within 64 core cycles
