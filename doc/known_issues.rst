@@ -54,11 +54,14 @@ Checks not yet run or not yet passing
    * - Synthesized netlist running a top-level test
      - Not done. The netlist reset check (``syn/netlist_reset.sh``) passed on the reduced
        netlist.
-   * - ``make formal`` in CI
-     - Not in CI. The proofs of command completion, lane visits at small depths and the fail
-       log invariants pass when run alone. The log conservation proof is bounded at depth 20,
-       the rejection proof is bounded at depth 16, and the budget proof and the deeper lane
-       proofs did not finish within the per-task limit on a loaded machine.
+   * - Bounded formal proofs
+     - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
+       conservation in the fail log holds for 20 cycles after reset, and exactly-once visits
+       at scheduler level for 30 cycles. The fail log invariants, the lane order and masking,
+       the budget, the lane queue, completion and rejection are unbounded proofs.
+   * - Lane queue proof with retest on
+     - The lane queue proof runs with retest off. The retest holders and the retest result
+       store are checked by the bound checker in simulation only.
    * - ``make coverage``
      - Not measured against the 90% line and branch target.
    * - Mutants

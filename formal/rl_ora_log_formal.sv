@@ -1,19 +1,19 @@
 // Fail log conservation proof harness
 
-module rl_ora_log_formal (
-    input logic        clk,
-    input logic        in_valid,
-    input logic [ 2:0] key_select,
-    input logic        class_select,
-    input logic        repeat_max,
-    input logic        hold_on_full,
-    input logic [15:0] hold_timeout,
-    input logic        stream_enable,
-    input logic        clear,
-    input logic        pop,
-    input logic        rec_ready
-);
+module rl_ora_log_formal
   import rl_pkg::*;
+(
+    input logic                clk,
+    input logic                in_valid,
+    input logic [        11:0] in_key,
+    input logic [REPEAT_W-1:0] in_repeat,
+    input logic                hold_on_full,
+    input logic [        15:0] hold_timeout,
+    input logic                stream_enable,
+    input logic                clear,
+    input logic                pop,
+    input logic                rec_ready
+);
 
   localparam int FIFO_DEPTH = 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -39,12 +39,23 @@ module rl_ora_log_formal (
   always @(posedge clk) started <= 1'b1;
   assign rst_n = started;
 
-  // Keys from a small space so that they collide often, and the two extreme counts
+  // Keys differ in a bit of every record field, so that a compare that leaves out a field
+  // shows, while the solver can still make keys collide. Repeat counts are free.
   always_comb begin
     in_record = '0;
-    in_record.memory = MEM_ID_W'(key_select);
-    in_record.retest_class = class_select ? CLASS_STABLE : CLASS_NONE;
-    in_record.repeat_count = repeat_max ? REPEAT_W'(REPEAT_MAX) : '0;
+    in_record.memory[MEM_ID_W-1] = in_key[0];
+    in_record.address[0] = in_key[1];
+    in_record.address[ADDR_W-1] = in_key[2];
+    in_record.bit_index[BIT_W-1] = in_key[3];
+    in_record.element[0] = in_key[4];
+    in_record.op_index[OPIX_W-1] = in_key[5];
+    in_record.background.select[2] = in_key[6];
+    in_record.second = in_key[7];
+    in_record.shift_right = in_key[8];
+    in_record.serial = in_key[9];
+    in_record.retest_class = retest_class_e'({in_key[10], 1'b0});
+    in_record.suspect = in_key[11];
+    in_record.repeat_count = in_repeat;
   end
 
   rl_ora_log #(
@@ -114,17 +125,6 @@ module rl_ora_log_formal (
 
   always @(posedge clk) watch_key <= watch_key;
 
-  always_comb assume (key_possible(watch_key));
-
-  // Keys that the harness can make
-  function automatic logic key_possible(logic [RECORD_KEY_W-1:0] key);
-    record_t probe;
-    probe = '0;
-    probe[RECORD_KEY_W-1:0] = key;
-    probe.memory[2:0] = '0;
-    probe.retest_class = retest_class_e'({probe.retest_class[1], 1'b0});
-    return probe[RECORD_KEY_W-1:0] == '0;
-  endfunction
 
   // Count observations in and out at the ports
   logic [31:0] accepted_sum;
@@ -218,13 +218,8 @@ module rl_ora_log_formal (
       assert (observed + search_sum == accepted_sum);
       assert (dropped == '0 || overflow);
 
-      // Unique keys, all from the harness key space
+      // Unique keys
       assert (!duplicate);
-      for (int index = 0; index < FIFO_DEPTH; index++) begin
-        assert (!entry_valid[index] || key_possible(entry_key[index]));
-      end
-      assert (!search_valid || key_possible(search_key));
-      assert (!update_valid || key_possible(update_key));
       assert ((watch_entries & (watch_entries - 1'b1)) == '0);
 
       // Occupancy
