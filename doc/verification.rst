@@ -59,8 +59,8 @@ Proofs and depths
        mixed depth, slot reuse and aborts.
      - abc bmc3, bounded, depth 30
    * - ``rl_ora_log`` ``prove``
-     - Fail log with ``FIFO_DEPTH`` 4, any key and repeat count at the input, any readout
-       by pop or stream, clear and hold policy.
+     - Fail log with ``FIFO_DEPTH`` 4, keys that differ in one bit of every record field,
+       any repeat count at the input, any readout by pop or stream, clear and hold policy.
      - Keys in the FIFO are unique, the entry count matches the pointers, every drop is
        counted once in ``dropped`` and sets the overflow flag, and every accepted
        observation is counted.
