@@ -85,7 +85,12 @@ module rl_sched_formal
       budget <= budget_request;
       for (int index = 0; index < NUM_MEM; index++) begin
         lane[index].enable <= lane_request[index].enable;
+`ifdef RL_FORMAL_VISITS
+        // Four groups give every grouping of three lanes
+        lane[index].group  <= {2'b00, lane_request[index].group[1:0]};
+`else
         lane[index].group  <= lane_request[index].group;
+`endif
         lane[index].weight <= lane_request[index].weight;
       end
     end
