@@ -56,9 +56,16 @@ Checks not yet run or not yet passing
        netlist.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
-       conservation in the fail log holds for 20 cycles after reset, and exactly-once visits
+       conservation in the fail log holds for 12 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The fail log invariants, the lane order and masking,
        the budget, the lane queue, completion and rejection are unbounded proofs.
+   * - Run time of ``make formal``
+     - Not measured on free cores. On the shared machine under a load average of 30 to 50
+       and with little free memory, a full run with three tasks at a time did not finish
+       cleanly: several lane proofs, the completion proof and the earlier, deeper fail log
+       conservation task ran past a 600 s limit, although the lane proofs took 30 s to
+       135 s each and the completion proof well under a minute of processor time when run
+       alone earlier. The limit per task is 300 s by default.
    * - Lane queue proof with retest on
      - The lane queue proof runs with retest off. The retest holders and the retest result
        store are checked by the bound checker in simulation only.

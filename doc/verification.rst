@@ -36,7 +36,7 @@ Proofs and depths
      - Engine and depth
    * - ``rl_sched_lane`` ``d4_mux2``, ``d3_mux1``, ``d6_mux2``, ``d8_mux4``, ``d4_mux4``
      - One parallel lane of depth 4, 3, 6, 8 and 4 with column-mux factor 2, 1, 2, 4 and
-       4. Elements of up to depth + 1 steps with one or two operations per step.
+       4. Elements of depth to depth + 2 steps with one or two operations per step.
      - Every access of step k lands on the k-th address of the element order, for
        fast-column, fast-row and address complement, up and down. A plain access or second
        read is made exactly on the steps below the lane's depth, so every address is
@@ -44,7 +44,7 @@ Proofs and depths
      - abc pdr, unbounded
    * - ``rl_sched_lane`` ``serial_d3_w2``, ``serial_d4_w3_mux2``
      - One serial lane of depth 3 and width 2 (mux 1), and of depth 4 and width 3 (mux 2).
-       Groups of up to width + 1 bit positions.
+       Groups of width to width + 2 bit positions.
      - As above, and accesses are made exactly on the bit positions below the lane's width.
      - abc pdr, unbounded
    * - ``rl_sched_budget`` ``budget``
@@ -54,13 +54,15 @@ Proofs and depths
        equal the sum of the costs latched by the running groups.
      - smtbmc k-induction of depth 14, unbounded
    * - ``rl_sched_budget`` ``visits``
-     - As above, with lanes of depth 3, 4 and 2 in any grouping.
+     - As above, with lanes of depth 3, 4 and 2 in groups 0 to 3, which gives every
+       grouping of the three lanes.
      - Every lane visits each of its addresses exactly once per element, across groups of
        mixed depth, slot reuse and aborts.
      - abc bmc3, bounded, depth 30
    * - ``rl_ora_log`` ``prove``
      - Fail log with ``FIFO_DEPTH`` 4, keys that differ in one bit of every record field,
-       any repeat count at the input, any readout by pop or stream, clear and hold policy.
+       repeat counts of 0 to 7 (those of retests), 254 and 255 at the input, any readout
+       by pop or stream, clear and hold policy.
      - Keys in the FIFO are unique, the entry count matches the pointers, every drop is
        counted once in ``dropped`` and sets the overflow flag, and every accepted
        observation is counted.
@@ -69,7 +71,7 @@ Proofs and depths
      - As above.
      - Conservation per key: observations accepted equal those read out, held in the
        FIFO, in the pipeline and dropped, through merges, saturation and pops.
-     - smtbmc, bounded, depth 20
+     - abc bmc3, bounded, depth 12
    * - ``rl_ora_queue`` ``prove``
      - One parallel comparator lane of width 2 with retest off and its full lane queue.
      - Every failing read enters the queue exactly once, none is dropped while reads stop

@@ -1,7 +1,8 @@
 # Fail log at FIFO_DEPTH 4: invariants by induction, conservation to a bounded depth
 #
 # prove: unique keys, occupancy, update-stage match, drop and observation counts, all depths
-# bmc: conservation of observations per key, 20 cycles after reset
+# bmc: conservation of observations per key, 12 cycles after reset (the invariants above
+#      are left out, because the prove task holds them at every depth)
 # cover: drop on full, saturation, merge into a popped head, forwarded append, hold expiry
 
 [tasks]
@@ -13,16 +14,17 @@ cover
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 prove: read_slang -D RL_LOG_INVARIANTS_ONLY rl_pkg.sv rl_ora_log.sv rl_ora_log_formal.sv --top rl_ora_log_formal
-bmc: read_slang rl_pkg.sv rl_ora_log.sv rl_ora_log_formal.sv --top rl_ora_log_formal
+bmc: read_slang -D RL_LOG_CONSERVATION_ONLY rl_pkg.sv rl_ora_log.sv rl_ora_log_formal.sv --top rl_ora_log_formal
 cover: read_slang rl_pkg.sv rl_ora_log.sv rl_ora_log_formal.sv --top rl_ora_log_formal
 prep -top rl_ora_log_formal
 

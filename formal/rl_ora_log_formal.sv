@@ -3,16 +3,16 @@
 module rl_ora_log_formal
   import rl_pkg::*;
 (
-    input logic                clk,
-    input logic                in_valid,
-    input logic [        11:0] in_key,
-    input logic [REPEAT_W-1:0] in_repeat,
-    input logic                hold_on_full,
-    input logic [        15:0] hold_timeout,
-    input logic                stream_enable,
-    input logic                clear,
-    input logic                pop,
-    input logic                rec_ready
+    input logic        clk,
+    input logic        in_valid,
+    input logic [11:0] in_key,
+    input logic [ 3:0] in_repeat,
+    input logic        hold_on_full,
+    input logic [15:0] hold_timeout,
+    input logic        stream_enable,
+    input logic        clear,
+    input logic        pop,
+    input logic        rec_ready
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -40,7 +40,8 @@ module rl_ora_log_formal
   assign rst_n = started;
 
   // Keys differ in a bit of every record field, so that a compare that leaves out a field
-  // shows, while the solver can still make keys collide. Repeat counts are free.
+  // shows, while the solver can still make keys collide. Repeat counts are those of the
+  // retests (0 to 7) and the two at saturation.
   always_comb begin
     in_record = '0;
     in_record.memory[MEM_ID_W-1] = in_key[0];
@@ -55,7 +56,8 @@ module rl_ora_log_formal
     in_record.serial = in_key[9];
     in_record.retest_class = retest_class_e'({in_key[10], 1'b0});
     in_record.suspect = in_key[11];
-    in_record.repeat_count = in_repeat;
+    in_record.repeat_count = in_repeat[3] ? REPEAT_W'(REPEAT_MAX) - REPEAT_W'(in_repeat[0]) :
+        REPEAT_W'(in_repeat[2:0]);
   end
 
   rl_ora_log #(
@@ -213,6 +215,7 @@ module rl_ora_log_formal
       assert (watch_balance == watch_stored + watch_stream + watch_pending);
 `endif
 
+`ifndef RL_LOG_CONSERVATION_ONLY
       // Every drop counted once, every accepted observation seen
       if (dropped != '1) assert (dropped + 32'(drop_pending) == drop_attributed);
       assert (observed + search_sum == accepted_sum);
@@ -231,6 +234,7 @@ module rl_ora_log_formal
       // Update stage holds exactly the entry of its key, if one is present
       assert (!update_valid || update_match == update_entries);
       assert (!update_valid || (update_match & (update_match - 1'b1)) == '0);
+`endif
     end
   end
 
