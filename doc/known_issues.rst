@@ -63,9 +63,8 @@ Checks not yet run or not yet passing
      - Not measured on free cores. On the shared machine under a load average of 30 to 50
        and with little free memory, a full run with three tasks at a time did not finish
        cleanly: several lane proofs, the completion proof and the earlier, deeper fail log
-       conservation task ran past a 600 s limit, although the lane proofs took 30 s to
-       135 s each and the completion proof well under a minute of processor time when run
-       alone earlier. The limit per task is 300 s by default.
+       conservation task ran past a 600 s limit. Run alone earlier under a lower load, the
+       lane proofs took 30 s to 250 s each. The limit per task is 300 s by default.
    * - Lane queue proof with retest on
      - The lane queue proof runs with retest off. The retest holders and the retest result
        store are checked by the bound checker in simulation only.
