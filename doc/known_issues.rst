@@ -56,7 +56,7 @@ Checks not yet run or not yet passing
        netlist.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
-       conservation in the fail log holds for 12 cycles after reset, and exactly-once visits
+       conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The fail log invariants, the lane order and masking,
        the budget, the lane queue, completion and rejection are unbounded proofs.
    * - Run time of ``make formal``

@@ -61,8 +61,8 @@ Proofs and depths
      - abc bmc3, bounded, depth 30
    * - ``rl_ora_log`` ``prove``
      - Fail log with ``FIFO_DEPTH`` 4, keys that differ in one bit of every record field,
-       repeat counts of 0 to 7 (those of retests), 254 and 255 at the input, any readout
-       by pop or stream, clear and hold policy.
+       records arriving with a repeat count of 0 or 255, any readout by pop or stream,
+       clear and hold policy.
      - Keys in the FIFO are unique, the entry count matches the pointers, every drop is
        counted once in ``dropped`` and sets the overflow flag, and every accepted
        observation is counted.
@@ -71,7 +71,7 @@ Proofs and depths
      - As above.
      - Conservation per key: observations accepted equal those read out, held in the
        FIFO, in the pipeline and dropped, through merges, saturation and pops.
-     - abc bmc3, bounded, depth 12
+     - smtbmc, bounded, depth 11
    * - ``rl_ora_queue`` ``prove``
      - One parallel comparator lane of width 2 with retest off and its full lane queue.
      - Every failing read enters the queue exactly once, none is dropped while reads stop

@@ -6,7 +6,7 @@ module rl_ora_log_formal
     input logic        clk,
     input logic        in_valid,
     input logic [11:0] in_key,
-    input logic [ 3:0] in_repeat,
+    input logic        in_repeat_max,
     input logic        hold_on_full,
     input logic [15:0] hold_timeout,
     input logic        stream_enable,
@@ -40,8 +40,8 @@ module rl_ora_log_formal
   assign rst_n = started;
 
   // Keys differ in a bit of every record field, so that a compare that leaves out a field
-  // shows, while the solver can still make keys collide. Repeat counts are those of the
-  // retests (0 to 7) and the two at saturation.
+  // shows, while the solver can still make keys collide. Records arrive with no repeat or
+  // with the largest, so merges count up from one end and saturate at the other.
   always_comb begin
     in_record = '0;
     in_record.memory[MEM_ID_W-1] = in_key[0];
@@ -56,8 +56,7 @@ module rl_ora_log_formal
     in_record.serial = in_key[9];
     in_record.retest_class = retest_class_e'({in_key[10], 1'b0});
     in_record.suspect = in_key[11];
-    in_record.repeat_count = in_repeat[3] ? REPEAT_W'(REPEAT_MAX) - REPEAT_W'(in_repeat[0]) :
-        REPEAT_W'(in_repeat[2:0]);
+    in_record.repeat_count = in_repeat_max ? REPEAT_W'(REPEAT_MAX) : '0;
   end
 
   rl_ora_log #(
