@@ -99,6 +99,20 @@ Checks not yet run or not yet passing
      - Expected to fail until their expectations follow the eFuse image and register map
        sections: ``fuse_load`` takes a version 2 header as a wrong version, and
        ``reg_unmapped`` takes ``SPARE_DEFECT`` (0x0DC) as unmapped. Not run after the change.
+   * - Bounded formal proofs
+     - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
+       conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
+       at scheduler level for 30 cycles. The fail log invariants, the lane order and masking,
+       the budget, the lane queue, completion and rejection are unbounded proofs.
+   * - Run time of ``make formal``
+     - Not measured on free cores. On the shared machine under a load average of 30 to 50
+       and with little free memory, a full run with three tasks at a time did not finish
+       cleanly: several lane proofs, the completion proof and the earlier, deeper fail log
+       conservation task ran past a 600 s limit. Run alone earlier under a lower load, the
+       lane proofs took 30 s to 250 s each. The limit per task is 300 s by default.
+   * - Lane queue proof with retest on
+     - The lane queue proof runs with retest off. The retest holders and the retest result
+       store are checked by the bound checker in simulation only.
    * - ``make coverage``
      - Not measured. The flow is in place (tests run on coverage builds, cover points in
        ``dv/cover/``, the report in ``scripts/coverage.py``), but no whole-suite run finished:

@@ -1,11 +1,12 @@
 // Fail log conservation proof harness
 
-module rl_ora_log_formal (
+module rl_ora_log_formal
+  import rl_pkg::*;
+(
     input logic        clk,
     input logic        in_valid,
-    input logic [ 2:0] key_select,
-    input logic        class_select,
-    input logic        repeat_max,
+    input logic [11:0] in_key,
+    input logic        in_repeat_max,
     input logic        hold_on_full,
     input logic [15:0] hold_timeout,
     input logic        stream_enable,
@@ -13,7 +14,6 @@ module rl_ora_log_formal (
     input logic        pop,
     input logic        rec_ready
 );
-  import rl_pkg::*;
 
   localparam int FIFO_DEPTH = 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -39,12 +39,24 @@ module rl_ora_log_formal (
   always @(posedge clk) started <= 1'b1;
   assign rst_n = started;
 
-  // Keys from a small space so that they collide often, and the two extreme counts
+  // Keys differ in a bit of every record field, so that a compare that leaves out a field
+  // shows, while the solver can still make keys collide. Records arrive with no repeat or
+  // with the largest, so merges count up from one end and saturate at the other.
   always_comb begin
     in_record = '0;
-    in_record.memory = MEM_ID_W'(key_select);
-    in_record.retest_class = class_select ? CLASS_STABLE : CLASS_NONE;
-    in_record.repeat_count = repeat_max ? REPEAT_W'(REPEAT_MAX) : '0;
+    in_record.memory[MEM_ID_W-1] = in_key[0];
+    in_record.address[0] = in_key[1];
+    in_record.address[ADDR_W-1] = in_key[2];
+    in_record.bit_index[BIT_W-1] = in_key[3];
+    in_record.element[0] = in_key[4];
+    in_record.op_index[OPIX_W-1] = in_key[5];
+    in_record.background.select[2] = in_key[6];
+    in_record.second = in_key[7];
+    in_record.shift_right = in_key[8];
+    in_record.serial = in_key[9];
+    in_record.retest_class = retest_class_e'({in_key[10], 1'b0});
+    in_record.suspect = in_key[11];
+    in_record.repeat_count = in_repeat_max ? REPEAT_W'(REPEAT_MAX) : '0;
   end
 
   rl_ora_log #(
@@ -113,6 +125,7 @@ module rl_ora_log_formal (
   logic [RECORD_KEY_W-1:0] watch_key;
 
   always @(posedge clk) watch_key <= watch_key;
+
 
   // Count observations in and out at the ports
   logic [31:0] accepted_sum;
@@ -201,6 +214,7 @@ module rl_ora_log_formal (
       assert (watch_balance == watch_stored + watch_stream + watch_pending);
 `endif
 
+`ifndef RL_LOG_CONSERVATION_ONLY
       // Every drop counted once, every accepted observation seen
       if (dropped != '1) assert (dropped + 32'(drop_pending) == drop_attributed);
       assert (observed + search_sum == accepted_sum);
@@ -219,6 +233,7 @@ module rl_ora_log_formal (
       // Update stage holds exactly the entry of its key, if one is present
       assert (!update_valid || update_match == update_entries);
       assert (!update_valid || (update_match & (update_match - 1'b1)) == '0);
+`endif
     end
   end
 

@@ -67,6 +67,7 @@ one target at a time, printing the time of each, and fails if any target fails:
 
 ```
 make lint elab test coverage formal mutants
+make lint elab test formal
 ```
 
 | target | what it does |
@@ -76,6 +77,8 @@ make lint elab test coverage formal mutants
 | `make test` | builds each testbench configuration and unit testbench with Verilator, with line, branch and cover-point coverage, and runs `dv/tests/test_list.txt`; ends with `N passed, N failed`. The C++ of every build is compiled in groups that share `JOBS` job slots with the running tests |
 | `make coverage` | line and branch coverage of `rtl/` (checkers left out) over the whole suite, and every cover point of `dv/cover/` by name; fails below 90% of lines or of branches or on a missed cover point. It reuses the data of the last `make test` when no source has changed since, and runs the suite otherwise. Exclusions are in `dv/cover/exclusions.txt`, each with its reason, and the holes are listed in `build/sim/coverage_report.txt` |
 | `make formal` | SymbiYosys proofs |
+| `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed` |
+| `make formal` | SymbiYosys proofs at small sizes, up to four at a time; one line per proof with its result, engine and depth, and a failure on any proof that fails, errors, times out or stays undecided (see `doc/verification.rst`) |
 | `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
 | `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
 
