@@ -5,7 +5,7 @@ BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal coverage mutants synth pnr model clean
+.PHONY: all lint test elab formal coverage mutants synth synth-pnr pnr model clean
 
 all: lint elab test
 
@@ -29,6 +29,9 @@ mutants:
 
 synth:
 	@bash syn/synth.sh $(BUILD_DIR)/synth
+
+synth-pnr:
+	@bash syn/synth.sh $(BUILD_DIR)/synth_pnr pnr
 
 pnr:
 	@bash syn/pnr.sh $(BUILD_DIR)/pnr

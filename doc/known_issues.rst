@@ -29,10 +29,13 @@ Design
      - The 64 comparator lanes of the default build hold about 118,000 flops (count from the
        declarations), above the planned 110,000 flops for the whole block. The fail arbiter is
        built 144 bits wide whatever the lane widths are.
-   * - Reduced layout build is too large
-     - The reduced build of ``syn/rl_pnr_top.sv`` (3 memories, 2 slots, 16 log entries,
-       8 elements) synthesizes to 87,810 ASAP7 cells, past the 40,000-cell line for a single
-       layout run and three times the planned 30,000.
+   * - Layout build is too large
+     - The layout build of ``syn/rl_pnr_top.sv`` synthesizes to 79,666 ASAP7 cells with
+       3 memories, 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and
+       8 elements), past the 40,000-cell line for a single layout run. A hierarchical
+       synthesis puts 46% of the cells in ``rl_ora`` (fail arbiter 16,918 cells, comparator
+       lanes 21,599 cells) and 16% in ``rl_bira``. Smaller build parameters cannot bring it
+       under the line while the comparator is 144 bits wide for every memory.
 
 Checks not yet run or not yet passing
 -------------------------------------
@@ -44,16 +47,21 @@ Checks not yet run or not yet passing
    * - Check
      - State
    * - ``make synth`` at full size
-     - Not measured. The full-size synthesis did not finish within the working time
-       available (ABC mapping of the default build runs for more than an hour here).
+     - Not measured. ``make synth`` now keeps the unit hierarchy, but it has not been run at
+       full size with it, so there are no worst-slack, worst-path or per-unit figures for the
+       default build.
    * - ``make pnr``
-     - Not passed. The reduced build was placed, clock-tree synthesized and globally routed
-       with positive setup and hold slack at both corners (synthesis +742 ps, global route
-       +388.8 ps setup, +20.9 ps hold), but detailed routing was not completed, so there are no
-       routed DRC or final slack figures.
-   * - Synthesized netlist running a top-level test
-     - Not done. The netlist reset check (``syn/netlist_reset.sh``) passed on the reduced
-       netlist.
+     - Not run on the current RTL because the layout build is past the 40,000-cell line (see
+       above). The best figures are from an earlier, smaller RTL: placed, clock-tree
+       synthesized and globally routed with +388.8 ps setup and +20.9 ps hold slack, detailed
+       route not completed, so there are no routed DRC or final slack figures.
+   * - Netlist March C- test (``syn/netlist_march.sh``)
+     - Not completed on a netlist. The testbench in its ``netlist`` configuration passes
+       ``march_faults`` with the RTL of the layout wrapper in place of the netlist (1 slot,
+       4 log entries, 4 elements). The Verilator build of the 99,453-cell hierarchical
+       netlist had not finished after more than 90 minutes on a loaded machine.
+   * - Netlist reset check on the current RTL
+     - Not completed on the current RTL. It passed on an earlier reduced netlist.
    * - ``make formal`` in CI
      - Not in CI. The proofs of command completion, lane visits at small depths and the fail
        log invariants pass when run alone. The log conservation proof is bounded at depth 20,

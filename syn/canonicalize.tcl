@@ -1,17 +1,29 @@
-# Re-read the sources without kept hierarchy
+# Repair interface drivers in the kept hierarchy
 
-# This yosys-slang adds a constant x driver to every interface array element that a child
-# module drives when --keep-hierarchy is on, and opt_clean then keeps the constant. Read
-# the design again flat so the real drivers survive.
+# This yosys-slang gives a module the whole interface signal as an output when it drives only
+# some elements of it, and ties the other elements to x. Drop those x drivers before the flow
+# flattens or keeps the modules, so each net keeps exactly its real driver.
+set before $::env(OBJECTS_DIR)/hierarchy_before.json
+set after $::env(OBJECTS_DIR)/hierarchy_after.json
+
+# Write the elaborated modules
+yosys proc
+memory_collect
+write_json $before
+
+# Rewrite the drivers outside Yosys
+puts [exec $::env(PYTHON_EXE) [file dirname [info script]]/drop_x_drivers.py $before $after]
+
+# Read the modules back next to the cell library
 design -reset
 source $::env(SCRIPTS_DIR)/synth_stdcells.tcl
-
-set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --top $::env(DESIGN_NAME)]
-foreach cell [get_liberty_cell_names] {
-  lappend slang_args --blackboxed-module $cell
-}
-lappend slang_args {*}$::env(SYNTH_SLANG_ARGS) {*}$::env(VERILOG_FILES)
-yosys read_slang {*}$slang_args
-setattr -unset init
-
+read_json $after
 hierarchy -check -top $::env(DESIGN_NAME)
+file delete $before $after
+
+# Keep every unit in a hierarchical run so that the statistics give cells per unit
+if {$::env(SYNTH_HIERARCHICAL)} {
+  foreach unit {rl_access rl_seq rl_sched rl_collar rl_ora rl_bira rl_verdict rl_repair} {
+    setattr -mod -set keep_hierarchy 1 "$unit\$*"
+  }
+}

@@ -35,3 +35,7 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Skip the repair after global routing, which has stopped detailed routing with DRT-9419 when
+# the clock was missed far. The routed slack is still checked at both corners.
+export SKIP_INCREMENTAL_REPAIR = 1

@@ -18,7 +18,7 @@ flow=(make --no-print-directory -f "${FLOW_HOME}/Makefile"
 log="${build_dir}/flow.log"
 status=0
 
-# Synthesize and check the netlist out of reset
+# Synthesize
 echo "pnr: synthesis of rl_pnr_top (log in ${log})"
 if ! "${flow[@]}" synth >"${log}" 2>&1; then
   tail -20 "${log}"
@@ -26,13 +26,21 @@ if ! "${flow[@]}" synth >"${log}" 2>&1; then
   exit 1
 fi
 results=$("${flow[@]}" print-RESULTS_DIR | sed 's/^RESULTS_DIR: //')
-if grep -rq "Driver-driver conflict" "${build_dir}/logs"; then
+reports=$("${flow[@]}" print-REPORTS_DIR | sed 's/^REPORTS_DIR: //')
+logs=$("${flow[@]}" print-LOG_DIR | sed 's/^LOG_DIR: //')
+if grep -rq "Driver-driver conflict" "${logs}"; then
   echo "pnr: FAILED, Yosys resolved a net with two drivers"
   exit 1
 fi
-if ! bash syn/netlist_reset.sh "${results}/1_2_yosys.v" "${build_dir}/netlist"; then
-  status=1
-fi
+grep -m1 "cells$" "${reports}/synth_stat.txt" | awk '{print "pnr: synthesized cells " $1}'
+
+# Check the netlist in simulation while the layout runs
+netlist="${results}/1_2_yosys.v"
+(
+  bash syn/netlist_reset.sh "${netlist}" "${build_dir}/netlist_reset" &&
+    bash syn/netlist_march.sh "${netlist}" "${build_dir}/netlist_march" 2
+) >"${build_dir}/netlist.log" 2>&1 &
+netlist_job=$!
 
 # Run the layout stages
 for stage in floorplan place cts route finish; do
@@ -40,17 +48,26 @@ for stage in floorplan place cts route finish; do
   if ! "${flow[@]}" "${stage}" >>"${log}" 2>&1; then
     tail -20 "${log}"
     echo "pnr: FAILED in ${stage}"
+    wait "${netlist_job}" || true
     exit 1
   fi
 done
 
-# Check routing, DRC and slack at both corners
+# Report the routed design at every corner
 echo "pnr: checks at $("${flow[@]}" print-CORNERS | sed 's/^CORNERS: //')"
 if ! "${flow[@]}" RUN_SCRIPT="${root}/syn/pnr_report.tcl" \
   RUN_LOG_NAME_STEM=7_checks run >"${build_dir}/checks.log" 2>&1; then
+  tail -20 "${build_dir}/checks.log"
   status=1
 fi
-grep "^pnr: " "${build_dir}/checks.log" || status=1
+corners=$("${flow[@]}" print-CORNERS | sed 's/^CORNERS: //')
+python3 syn/pnr_summary.py "${reports}" "${logs}" "${corners}" || status=1
+
+# Collect the netlist checks
+if ! wait "${netlist_job}"; then
+  status=1
+fi
+grep "^netlist" "${build_dir}/netlist.log" || status=1
 
 if [ "${status}" -ne 0 ]; then
   echo "pnr: FAILED"

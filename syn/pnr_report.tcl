@@ -1,10 +1,10 @@
-# Routed-design checks at both corners
+# Routed-design figures at every corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set failures 0
+set report [open $::env(REPORTS_DIR)/7_checks.rpt w]
 
 # Count signal nets without wiring
 set unrouted 0
@@ -21,50 +21,36 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-puts "pnr: nets $signal_nets, unrouted $unrouted"
-if {$unrouted > 0} {
-  incr failures
-}
+puts $report "nets $signal_nets unrouted $unrouted"
 
-# Count router DRC violations
-set drc_count 0
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if {![file exists $drc_file]} {
-  puts "pnr: ERROR $drc_file missing"
-  incr failures
-} else {
-  set channel [open $drc_file r]
-  foreach line [split [read $channel] "\n"] {
-    if {[string match "violation type:*" [string trim $line]]} {
-      incr drc_count
-    }
+# Count standard cells and their area, fill and tap cells left out
+set cells 0
+set area 0.0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    continue
   }
-  close $channel
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * \
+    [ord::dbu_to_microns [$master getHeight]]}]
 }
-puts "pnr: router DRC violations $drc_count"
-if {$drc_count > 0} {
-  incr failures
-}
+puts $report [format "cells %d macros %d area %.1f" $cells $macros $area]
 
-# Report slack per corner
-puts "pnr: cells [llength [get_cells *]], flops [llength [all_registers -edge_triggered]]"
+# Report the worst slack of each corner
 foreach corner $::env(CORNERS) {
-  foreach check {max min} {
-    set name [expr {$check eq "max" ? "setup" : "hold"}]
-    set worst [sta::worst_slack -corner $corner -$check]
-    set total [sta::total_negative_slack -corner $corner -$check]
-    puts [format "pnr: %s %s WNS %.1f ps TNS %.1f ps" $corner $name $worst $total]
-    if {$worst < 0} {
-      incr failures
-    }
-  }
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
+close $report
+
+# Keep the worst paths in the log
 report_checks -path_delay max -group_path_count 5 -format summary
 report_checks -path_delay min -group_path_count 5 -format summary
-
-if {$failures > 0} {
-  puts "pnr: FAILED, $failures checks"
-  exit 1
-}
-puts "pnr: PASS"
 exit 0

@@ -4,9 +4,9 @@ module rl_pnr_top
   import rl_pkg::*;
 #(
     parameter int NUM_MEM = 3,
-    parameter int NUM_SLOT = 2,
-    parameter int FIFO_DEPTH = 16,
-    parameter int UCODE_DEPTH = 8
+    parameter int NUM_SLOT = 1,
+    parameter int FIFO_DEPTH = 4,
+    parameter int UCODE_DEPTH = 4
 ) (
     // Core clock and reset
     input logic clk,

@@ -12,7 +12,7 @@ read_sdc $::env(RL_SDC)
 # Time data pins only. The reset nets reach every flop without a buffer tree until
 # placement, so their paths and the recovery and removal checks are left to the layout.
 set sta_recovery_removal_checks_enabled 0
-set reset_nets [get_nets -quiet {*u_reset_sync.stage* *soft_reset}]
+set reset_nets [get_nets -hierarchical -quiet {*u_reset_sync.stage* *soft_reset}]
 if {[llength $reset_nets] == 0} {
   puts "sta: ERROR reset nets not found in the netlist"
   exit 1
@@ -20,7 +20,7 @@ if {[llength $reset_nets] == 0} {
 set_false_path -through $reset_nets
 
 # Report size
-set cell_count [llength [get_cells *]]
+set cell_count [llength [get_cells -hierarchical -quiet -filter "is_hierarchical == 0" *]]
 set flop_count [llength [all_registers -edge_triggered]]
 puts "sta: cells $cell_count"
 puts "sta: flops $flop_count"

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Full-size synthesis and slow-corner timing
+# Hierarchical synthesis and slow-corner timing
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 build_dir=${1:-build/synth}
+build=${2:-default}
 mkdir -p "${build_dir}"
 build_dir=$(cd "${build_dir}" && pwd)
 export TMPDIR=/tmp
@@ -12,16 +13,34 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "${FLOW_HOME}/Makefile" ]; then
   echo "synth: FAILED, FLOW_HOME does not point at the OpenROAD flow scripts"
   exit 1
 fi
-flow=(make --no-print-directory -f "${FLOW_HOME}/Makefile"
-  DESIGN_CONFIG="${root}/syn/config_synth.mk" WORK_HOME="${build_dir}")
 
-# Synthesize with the flow's own Yosys step
-echo "synth: yosys on rl_top, default build (log in ${build_dir}/flow.log)"
+# Pick the default build or the layout build
+case "${build}" in
+  default)
+    config="${root}/syn/config_synth.mk"
+    top=rl_top
+    ;;
+  pnr)
+    config="${root}/syn/config.mk"
+    top=rl_pnr_top
+    ;;
+  *)
+    echo "synth: FAILED, unknown build ${build}"
+    exit 1
+    ;;
+esac
+flow=(make --no-print-directory -f "${FLOW_HOME}/Makefile"
+  DESIGN_CONFIG="${config}" WORK_HOME="${build_dir}" SYNTH_HIERARCHICAL=1)
+
+# Synthesize with the flow's own Yosys step, unit hierarchy kept
+echo "synth: yosys on ${top}, ${build} build (log in ${build_dir}/flow.log)"
+start=$(date +%s)
 if ! "${flow[@]}" synth >"${build_dir}/flow.log" 2>&1; then
   tail -20 "${build_dir}/flow.log"
   echo "synth: FAILED, no netlist"
   exit 1
 fi
+echo "synth: yosys took $((($(date +%s) - start) / 60)) minutes"
 results=$("${flow[@]}" print-RESULTS_DIR | sed 's/^RESULTS_DIR: //')
 if grep -rq "Driver-driver conflict" "${build_dir}/logs"; then
   echo "synth: FAILED, Yosys resolved a net with two drivers"
@@ -33,10 +52,18 @@ if [ ! -s "${netlist}" ]; then
   exit 1
 fi
 
+# Count cells and flops per unit
+reports=$("${flow[@]}" print-REPORTS_DIR | sed 's/^REPORTS_DIR: //')
+echo "synth: cells and flops per unit"
+if ! python3 syn/unit_report.py "${reports}/synth_stat.txt" "${top}" | tee "${build_dir}/units.txt"; then
+  echo "synth: FAILED, no unit statistics"
+  exit 1
+fi
+
 # Time the netlist at the slow corner
 echo "synth: OpenSTA at the slow corner"
 libs=$("${flow[@]}" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
-if ! RL_LIBS="${libs}" RL_NETLIST="${netlist}" RL_TOP=rl_top \
+if ! RL_LIBS="${libs}" RL_NETLIST="${netlist}" RL_TOP="${top}" \
   RL_SDC="${root}/syn/constraint.sdc" \
   sta -no_init -no_splash -exit syn/sta.tcl >"${build_dir}/sta.log" 2>&1; then
   tail -20 "${build_dir}/sta.log"

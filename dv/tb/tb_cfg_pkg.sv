@@ -42,6 +42,19 @@ package tb_cfg_pkg;
     return make_mem(depth, 8 + (index % 9), mux_log2, index % 8 == 7, 1, index % 8);
   endfunction
 
+`elsif CFG_NETLIST
+  localparam string CFG_NAME = "netlist";
+  localparam int NUM_MEM = 3;
+
+  // Memory table of the layout wrapper
+  function automatic mem_cfg_t table_entry(int index);
+    case (index)
+      0: return make_mem(256, 32, 0, 1'b0, 2, 0);
+      1: return make_mem(64, 21, 0, 1'b0, 1, 0);
+      default: return make_mem(128, 64, 0, 1'b1, 2, 1);
+    endcase
+  endfunction
+
 `elsif CFG_DEFAULT
   localparam string CFG_NAME = "default";
   localparam int NUM_MEM = DEFAULT_NUM_MEM;

@@ -92,6 +92,60 @@ module tb_top;
     end
   end
 
+`ifdef RL_NETLIST
+  // Synthesized layout wrapper, the macro models hold the behavioural SRAMs
+  rl_pnr_top dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .tck              (tck),
+      .tms              (tms),
+      .tdi              (tdi),
+      .trst_n           (trst_n),
+      .tdo              (tdo),
+      .tdo_en           (tdo_en),
+      .fuse_req         (fuse_req),
+      .fuse_addr        (fuse_addr),
+      .fuse_ack         (fuse_ack),
+      .fuse_rdata       (fuse_rdata),
+      .rec_valid        (rec_valid),
+      .rec_ready        (rec_ready),
+      .rec_data         (rec_data),
+      .autostart        (autostart),
+      .done             (done),
+      .busy             (busy),
+      .irq              (irq),
+      .mem_fail         (mem_fail),
+      .mem_verdict      (mem_verdict),
+      .repair_busy      (repair_busy),
+      .repair_chain_out (repair_chain_out),
+      .func_ce          (func_ce),
+      .func_we          (func_we),
+      .func_addr        (func_addr),
+      .func_wdata       (func_wdata),
+      .func_rdata       (func_rdata),
+      .sram_spare_row_en(sram_spare_row_en),
+      .sram_spare_row   (sram_spare_row),
+      .sram_spare_col_en(sram_spare_col_en),
+      .sram_spare_col   (sram_spare_col)
+  );
+
+  // Macro pins seen by the tests
+  assign sram_ce = {dut.u_sram2.ce_in, dut.u_sram1.ce_in, dut.u_sram0.ce_in};
+  assign sram_we = {dut.u_sram2.we_in, dut.u_sram1.we_in, dut.u_sram0.we_in};
+  assign sram_addr[0] = ADDR_W'(dut.u_sram0.addr_in);
+  assign sram_addr[1] = ADDR_W'(dut.u_sram1.addr_in);
+  assign sram_addr[2] = ADDR_W'(dut.u_sram2.addr_in);
+`else
   rl_top #(
       .NUM_MEM  (NUM_MEM),
       .MEM_TABLE(MEM_TABLE)
@@ -144,6 +198,7 @@ module tb_top;
       .sram_spare_col_en(sram_spare_col_en),
       .sram_spare_col   (sram_spare_col)
   );
+`endif
 
   tb_apb_bfm apb (
       .clk    (clk),
@@ -183,6 +238,7 @@ module tb_top;
       .rec_data (rec_data)
   );
 
+`ifndef RL_NETLIST
   // One behavioural SRAM per memory
   for (genvar index = 0; index < NUM_MEM; index++) begin : g_sram
     tb_sram #(
@@ -205,6 +261,7 @@ module tb_top;
 
     assign sram_rdata[index] = sram_model_rdata[index] ^ rdata_flip[index];
   end
+`endif
 
   `include "tb_tests.sv"
 

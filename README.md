@@ -72,8 +72,9 @@ make lint elab test
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs (not in CI yet, see below) |
-| `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
-| `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
+| `make synth` | full-size synthesis for ASAP7 with the unit hierarchy kept, cells and flops per unit, slow-corner timing with OpenSTA |
+| `make synth-pnr` | the same for the layout build of `syn/rl_pnr_top.sv` |
+| `make pnr` | OpenROAD flow on the layout build, the two netlist checks, and the routed summary |
 
 ## Measured results
 
@@ -86,9 +87,98 @@ make lint elab test
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | 5,001 maps, 2,956 repairable by exhaustive search, 2,956 repaired, 0 false repairable | `make test` (unit test `bira`, seed 1) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| layout, reduced build | routed, no DRC, no negative slack at WC and BC | placed and globally routed with +388.8 ps setup and +20.9 ps hold slack, detailed route not completed | `make pnr` |
+| layout build size | under 40,000 cells | 79,666 cells with 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and 8 elements), so no layout was run | flow synthesis of `syn/config.mk` |
+| layout, reduced build | routed, no DRC, no negative slack at WC and BC | not run on this RTL, see Synthesis and layout | `make pnr` |
 
 Figures still to be measured are listed under Known issues.
+
+## Synthesis and layout
+
+The flow is the stock OpenROAD flow for ASAP7, driven by `syn/config.mk` and one SDC
+(`syn/constraint.sdc`). The core clock has a 2,350 ps period (425 MHz, rounded down from
+2,353 ps) and TCK 10,000 ps, every port has a minimum and a maximum delay against its own
+clock, and the two clocks are asynchronous. Timing is checked at the slow (WC) and fast (BC)
+corners. Synthesis uses the slang front end. Before placement only data pins are timed,
+because the reset nets have no buffer tree yet.
+
+### Layout build
+
+`syn/rl_pnr_top.sv` wraps `rl_top` with three ASAP7 fakeram macros, each behind a real collar.
+
+| memory | macro | collar | group |
+| --- | --- | --- | --- |
+| 0 | `fakeram7_256x32` | parallel | 0 |
+| 1 | `fakeram7_64x21` | parallel | 0 |
+| 2 | `fakeram7_128x64` | serial | 1 |
+
+The macros have no redundancy pins, so the spare-row and spare-column outputs stay ports.
+Their simulation models are in `syn/models`. The netlist testbench uses the models in
+`dv/tb/netlist`, which keep the array in the testbench SRAM so that faults can be injected.
+If you change the memory table of the wrapper, change the `netlist` configuration of
+`dv/tb/tb_cfg_pkg.sv` and `syn/tb_netlist_reset.sv` with it.
+
+The wrapper is built with one slot, a 4-entry fail log and 4 microcode elements, the smallest
+sizes that still run every feature, because cells, not macros, decide whether a layout run
+fits this machine (about 30,000 cells route in an hour, 60,000 need 18 GB). On the current
+RTL this build still synthesizes to 79,666 cells, past the 40,000-cell line, so no layout was
+run. The fail-log and microcode reductions saved about 10,000 cells. The rest is the
+comparator (`rl_ora`), which is built 144 bits wide whatever the memory widths are.
+
+Cells per unit of the layout build at 3 memories, 2 slots, 16 log entries and 8 elements,
+from a hierarchical synthesis of `syn/config.mk` (99,453 cells, about 10% more than flat
+synthesis because no logic crosses a unit boundary):
+
+| unit | cells | share | flops | area (um²) |
+| --- | --- | --- | --- | --- |
+| ora | 46,131 | 46.4% | 7,202 | 6,258.6 |
+| bira | 15,923 | 16.0% | 2,024 | 2,186.4 |
+| access | 13,377 | 13.5% | 1,814 | 1,769.4 |
+| repair | 7,713 | 7.8% | 728 | 1,021.9 |
+| seq | 5,468 | 5.5% | 650 | 684.7 |
+| sched | 4,599 | 4.6% | 542 | 619.3 |
+| top level and collars | 6,242 | 6.3% | 909 | 1,534.1 |
+
+The largest modules are the fail arbiter `rl_ora_arb` (16,918 cells), the three comparator
+lanes (9,339, 7,358 and 4,902 cells), the fail log (7,614 cells) and the redundancy pivot
+(7,170 cells). The slow-corner worst setup slack of that netlist is +663.0 ps before
+placement.
+
+### Running the layout
+
+`make pnr` synthesizes the wrapper, starts the two netlist checks in the background, runs
+floorplan, placement, clock tree, routing and finishing, and then prints a summary with
+`syn/pnr_summary.py`:
+
+```
+pnr: routed yes (N nets, 0 unrouted)
+pnr: router DRC violations 0
+pnr: WC worst setup slack S ps, worst hold slack H ps
+pnr: BC worst setup slack S ps, worst hold slack H ps
+pnr: N standard cells, 3 macros, area A um^2
+```
+
+The summary reads the report written by `syn/pnr_report.tcl` after the finish stage and the
+detailed-routing log, and fails on a missing report, a figure it cannot parse, an unrouted net,
+a DRC violation or a negative slack.
+
+### Netlist checks
+
+Both checks run on the synthesized netlist of the layout build with the ASAP7 cell models
+(`*RVT*.v` and `empty.v` from the platform).
+
+| check | script | what it does |
+| --- | --- | --- |
+| reset from X | `syn/netlist_reset.sh` | Icarus, every flop unknown at time 0, both resets held for 20 cycles, then every control output must be 0 or 1 for 200 cycles |
+| March C- with faults | `syn/netlist_march.sh` | Verilator (`--x-initial unique`, `+verilator+rand+reset+2`), the `march_faults` test of the testbench on `tb_top` built with `RL_NETLIST`: a stuck-at and a transition fault per parallel memory, March C- and DiagRSMarch, every record, flag and verdict compared with the reference model |
+
+### Hierarchical synthesis
+
+`make synth` and `make synth-pnr` keep every unit as its own module
+(`SYNTH_HIERARCHICAL = 1`), so ABC maps one unit at a time and the statistics give cells
+and flops per unit. The yosys-slang front end ties the interface elements that a module does
+not drive to x when the hierarchy is kept. `syn/canonicalize.tcl` runs
+`syn/drop_x_drivers.py` on the elaborated design to remove those drivers, so every net keeps
+exactly its real driver. The same step runs for the flat layout synthesis.
 
 ## Known issues
 
