@@ -60,8 +60,13 @@ Checks not yet run or not yet passing
        ``march_faults`` with the RTL of the layout wrapper in place of the netlist (1 slot,
        4 log entries, 4 elements). The Verilator build of the 99,453-cell hierarchical
        netlist had not finished after more than 90 minutes on a loaded machine.
-   * - Netlist reset check on the current RTL
-     - Not completed on the current RTL. It passed on an earlier reduced netlist.
+   * - Netlist reset check at the new layout sizes
+     - ``syn/netlist_reset.sh`` passed on the hierarchical netlist of the layout build at
+       2 slots, 16 log entries and 8 elements. It has not been run at 1 slot, 4 log entries
+       and 4 elements.
+   * - Layout summary on the block
+     - ``syn/pnr_report.tcl`` and ``syn/pnr_summary.py`` have been run end to end only on a
+       small example design of the flow with this configuration, not on the block.
    * - ``make formal`` in CI
      - Not in CI. The proofs of command completion, lane visits at small depths and the fail
        log invariants pass when run alone. The log conservation proof is bounded at depth 20,
