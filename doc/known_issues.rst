@@ -47,9 +47,11 @@ Checks not yet run or not yet passing
    * - Check
      - State
    * - ``make synth`` at full size
-     - Not measured. ``make synth`` now keeps the unit hierarchy, but it has not been run at
-       full size with it, so there are no worst-slack, worst-path or per-unit figures for the
-       default build.
+     - Not measured. The last full-size run used the earlier canonicalize step, which read
+       the design flat, so the hierarchical option had no effect. It was stopped by signal 9
+       after 53 minutes (peak 4.1 GB) before technology mapping, with no netlist. ``make synth``
+       now keeps the unit hierarchy but has not been run at full size with it, so there are no
+       worst-slack, worst-path or per-unit figures for the default build.
    * - ``make pnr``
      - Not run on the current RTL because the layout build is past the 40,000-cell line (see
        above). The best figures are from an earlier, smaller RTL: placed, clock-tree
