@@ -1037,17 +1037,6 @@ package tb_model_pkg;
         run_memory(m, state, retest, state.now);
         if (!failed[m]) verdict[m] = VERDICT_PASS;
         else if (!has_bira) verdict[m] = VERDICT_FAIL;
-        else if (repairable(
-                cell_row[m],
-                cell_column[m],
-                state.spare_row_en,
-                state.spare_row,
-                state.spare_col_en,
-                state.spare_col
-            )) begin
-          verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
-        end else begin
-          verdict[m] = VERDICT_UNREPAIRABLE;
         else begin
           bit flags[4];
           if (analyse_spares(
@@ -1061,7 +1050,7 @@ package tb_model_pkg;
                   spare_defect[m],
                   flags
               )) begin
-            verdict[m] = VERDICT_REPAIRABLE;
+            verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
           end else begin
             verdict[m] = VERDICT_UNREPAIRABLE;
           end
