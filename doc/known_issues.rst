@@ -64,12 +64,17 @@ Checks not yet run or not yet passing
    * - Mutants
      - The table of 30 deliberate test bugs is drawn (``dv/mutants/mutants.tsv``) but the
        run is not in CI.
-   * - TAP command rejection time
-     - The 64-cycle bound is measured for APB commands only. For the TAP, the arrival time
-       in the core is not visible at the ports.
-   * - APB and TAP popping the log in the same cycle
-     - Only interleaved pops are tested.
+   * - TAP command rejection time in the other builds
+     - ``tap_reject_time`` was run in the mixed configuration only (TAP arrival to ``ERROR``
+       3 cycles, error flag captured by the TAP within 15 cycles). Its nobira and noserial
+       lines have not been run yet.
+   * - Version 2 fuse image test
+     - ``defect_fuse_image`` failed its first run on a test error (its image enabled the
+       spare that it flagged, which the load rightly rejects with ``FUSE_RANGE``). The
+       corrected test has not been run yet.
    * - Mutant run
      - Of the first three mutants run, two were killed and one (row 3, the error register
-       reset) survived its assigned test ``reg_reset``, which never sets the register. It
-       needs a test that reads the error register after a rejection.
+       reset) survived its assigned test ``reg_reset``, which never sets the register. The
+       test ``error_register`` now reads the register after rejections, soft reset, core
+       reset and an error in the first cycle after core reset, and passes, but the mutant
+       has not been run against it yet.

@@ -1132,21 +1132,21 @@ task automatic test_defect_fuse_image();
   gap_expect_defects(memory, 4'b0110, "after a CRC error");
 
   // Reserved flag bits are ignored
-  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'hFFFF_FFF1});
+  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'hFFFF_FFF8});
   expect_fuse_load(ST_OK, "version 2 image with reserved flag bits set");
-  model_ref.load_defects(memory, 4'b0001);
-  gap_expect_defects(memory, 4'b0111, "after reserved flag bits");
+  model_ref.load_defects(memory, 4'b1000);
+  gap_expect_defects(memory, 4'b1110, "after reserved flag bits");
 
   // A version 1 image loads and adds no flag
   fuse_program('{memory}, '{repair});
   expect_fuse_load(ST_OK, "version 1 image");
-  gap_expect_defects(memory, 4'b0111, "after a version 1 image");
+  gap_expect_defects(memory, 4'b1110, "after a version 1 image");
 
   // The apply keeps the row, soft reset keeps the flags, core reset clears them
   model_command(command_word(CMD_REPAIR_APPLY), "REPAIR_APPLY of the version 1 image");
   check(gap_pins_match(memory, repair), "spare row 0 not applied from the version 1 image");
   model_command(command_word(CMD_SOFT_RESET), "SOFT_RESET");
-  gap_expect_defects(memory, 4'b0111, "after soft reset");
+  gap_expect_defects(memory, 4'b1110, "after soft reset");
   reg_write(REG_REPAIR_SEL, 32'd63);
   reg_read(GAP_REG_SPARE_DEFECT, value);
   if (NUM_MEM < 64) check(value == 0, $sformatf("SPARE_DEFECT of memory 63 reads 0x%08h", value));

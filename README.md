@@ -79,7 +79,7 @@ make lint elab test
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| bad commands | error status within 64 cycles | worst case 4 cycles (APB commands) | `make test` (`cmd_malformed`) |
+| bad commands | error status within 64 cycles | APB: worst case 4 cycles from the setup phase to `pslverr`. TAP: worst case 3 cycles from arrival in the core to `ERROR` and `IRQ_STATUS[1]`, error flag captured by the TAP within 15 cycles of arrival at 100 MHz TCK (mixed configuration) | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, with 0 cycles at each boundary (for example 753,664 cycles for a group holding a 16,384-word memory) | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
 | repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,117 repairable by exhaustive search, 3,117 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
