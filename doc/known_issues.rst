@@ -63,8 +63,10 @@ Checks not yet run or not yet passing
      - Not measured on free cores. On the shared machine under a load average of 30 to 50
        and with little free memory, a full run with three tasks at a time did not finish
        cleanly: several lane proofs, the completion proof and the earlier, deeper fail log
-       conservation task ran past a 600 s limit. Run alone earlier under a lower load, the
-       lane proofs took 30 s to 250 s each. The limit per task is 300 s by default.
+       conservation task ran past a 600 s limit. Run alone, the lane proofs took 30 s to
+       250 s each and the completion proof 471 s (241 s of processor time), which is close
+       to the default limit of 300 s per task. The processor time of all tasks adds up to
+       roughly 25 to 30 minutes, so four free cores are needed to stay near 8 minutes.
    * - Lane queue proof with retest on
      - The lane queue proof runs with retest off. The retest holders and the retest result
        store are checked by the bound checker in simulation only.
