@@ -87,7 +87,7 @@ make lint elab test
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | 5,001 maps, 2,956 repairable by exhaustive search, 2,956 repaired, 0 false repairable | `make test` (unit test `bira`, seed 1) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| layout build size | under 40,000 cells | 79,666 cells with 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and 8 elements), so no layout was run | flow synthesis of `syn/config.mk` |
+| layout build size | under 40,000 cells | 79,666 cells flat with 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and 8 elements), so no layout was run; 85,845 with the hierarchy kept, rl_ora 43.7% | flow synthesis of `syn/config.mk`, `make synth-pnr` |
 | layout, reduced build | routed, no DRC, no negative slack at WC and BC | not run on this RTL, see Synthesis and layout | `make pnr` |
 
 Figures still to be measured are listed under Known issues.
@@ -124,24 +124,27 @@ RTL this build still synthesizes to 79,666 cells, past the 40,000-cell line, so 
 run. The fail-log and microcode reductions saved about 10,000 cells. The rest is the
 comparator (`rl_ora`), which is built 144 bits wide whatever the memory widths are.
 
-Cells per unit of the layout build at 3 memories, 2 slots, 16 log entries and 8 elements,
-from a hierarchical synthesis of `syn/config.mk` (99,453 cells, about 10% more than flat
-synthesis because no logic crosses a unit boundary):
+`make synth-pnr` synthesizes the layout build with the unit hierarchy kept (85,845 cells,
+12,433 flops, about 8% more cells than flat synthesis because no logic crosses a unit
+boundary; 62 minutes on a loaded machine). Cells per unit:
 
 | unit | cells | share | flops | area (um²) |
 | --- | --- | --- | --- | --- |
-| ora | 46,131 | 46.4% | 7,202 | 6,258.6 |
-| bira | 15,923 | 16.0% | 2,024 | 2,186.4 |
-| access | 13,377 | 13.5% | 1,814 | 1,769.4 |
-| repair | 7,713 | 7.8% | 728 | 1,021.9 |
-| seq | 5,468 | 5.5% | 650 | 684.7 |
-| sched | 4,599 | 4.6% | 542 | 619.3 |
-| top level and collars | 6,242 | 6.3% | 909 | 1,534.1 |
+| ora | 37,529 | 43.7% | 6,482 | 5,224.1 |
+| bira | 16,339 | 19.0% | 2,029 | 2,206.1 |
+| access | 11,275 | 13.1% | 1,631 | 1,512.3 |
+| repair | 7,321 | 8.5% | 724 | 960.7 |
+| collar (3) | 6,063 | 7.1% | 648 | 687.1 |
+| sched | 4,902 | 5.7% | 592 | 649.8 |
+| seq | 2,406 | 2.8% | 325 | 316.1 |
+| top level | 10 | 0.0% | 2 | 745.4 (macros) |
 
-The largest modules are the fail arbiter `rl_ora_arb` (16,918 cells), the three comparator
-lanes (9,339, 7,358 and 4,902 cells), the fail log (7,614 cells) and the redundancy pivot
-(7,170 cells). The slow-corner worst setup slack of that netlist is +663.0 ps before
-placement.
+An earlier hierarchical run at 2 slots, 16 log entries and 8 elements, with every module over
+1,000 gates kept, showed where the comparator cells are: the fail arbiter `rl_ora_arb`
+(16,918 cells), the three comparator lanes (9,339, 7,358 and 4,902 cells) and the fail log
+(7,614 cells). The slow-corner worst setup slack of the `make synth-pnr` netlist is
++881.1 ps before placement, with no negative slack (the worst paths run through the CRC of
+the eFuse image in `rl_repair`).
 
 ### Running the layout
 
