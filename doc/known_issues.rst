@@ -32,9 +32,8 @@ Design
    * - Layout build is too large
      - The layout build of ``syn/rl_pnr_top.sv`` synthesizes to 79,666 ASAP7 cells with
        3 memories, 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and
-       8 elements), past the 40,000-cell line for a single layout run. A hierarchical
-       synthesis puts 46% of the cells in ``rl_ora`` (fail arbiter 16,918 cells, comparator
-       lanes 21,599 cells) and 16% in ``rl_bira``. Smaller build parameters cannot bring it
+       8 elements), past the 40,000-cell line for a single layout run. ``make synth-pnr``
+       puts 43.7% of its 85,845 cells in ``rl_ora`` and 19.0% in ``rl_bira``. Smaller build parameters cannot bring it
        under the line while the comparator is 144 bits wide for every memory.
 
 Checks not yet run or not yet passing
