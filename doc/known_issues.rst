@@ -60,7 +60,8 @@ Checks not yet run or not yet passing
      - Not completed on a netlist. The testbench in its ``netlist`` configuration passes
        ``march_faults`` with the RTL of the layout wrapper in place of the netlist (1 slot,
        4 log entries, 4 elements). The Verilator build of the 99,453-cell hierarchical
-       netlist had not finished after more than 90 minutes on a loaded machine.
+       netlist (2 slots, 16 log entries, 8 elements) was stopped after 103 minutes on a loaded
+       machine, with 4 of its 188 C++ files compiled.
    * - Netlist reset check at the new layout sizes
      - ``syn/netlist_reset.sh`` passed on the hierarchical netlist of the layout build at
        2 slots, 16 log entries and 8 elements. It has not been run at 1 slot, 4 log entries
