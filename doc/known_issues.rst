@@ -69,9 +69,8 @@ Design
    * - Layout build is too large
      - The layout build of ``syn/rl_pnr_top.sv`` synthesizes to 79,666 ASAP7 cells with
        3 memories, 1 slot, a 4-entry log and 4 elements (89,524 with 2 slots, 16 entries and
-       8 elements), past the 40,000-cell line for a single layout run. A hierarchical
-       synthesis puts 46% of the cells in ``rl_ora`` (fail arbiter 16,918 cells, comparator
-       lanes 21,599 cells) and 16% in ``rl_bira``. Smaller build parameters cannot bring it
+       8 elements), past the 40,000-cell line for a single layout run. ``make synth-pnr``
+       puts 43.7% of its 85,845 cells in ``rl_ora`` and 19.0% in ``rl_bira``. Smaller build parameters cannot bring it
        under the line while the comparator is 144 bits wide for every memory.
 
 Checks not yet run or not yet passing
@@ -104,7 +103,8 @@ Checks not yet run or not yet passing
      - Not completed on a netlist. The testbench in its ``netlist`` configuration passes
        ``march_faults`` with the RTL of the layout wrapper in place of the netlist (1 slot,
        4 log entries, 4 elements). The Verilator build of the 99,453-cell hierarchical
-       netlist had not finished after more than 90 minutes on a loaded machine.
+       netlist (2 slots, 16 log entries, 8 elements) was stopped after 103 minutes on a loaded
+       machine, with 4 of its 188 C++ files compiled.
    * - Netlist reset check at the new layout sizes
      - ``syn/netlist_reset.sh`` passed on the hierarchical netlist of the layout build at
        2 slots, 16 log entries and 8 elements. It has not been run at 1 slot, 4 log entries
