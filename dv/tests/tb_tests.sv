@@ -467,8 +467,8 @@ end
 
 initial begin : run_unknown
   wait (dispatch_ready);
-  if (!directed_test(test_name) && !model_test(test_name) && !cover_test(test_name)) begin
-  if (!directed_test(test_name) && !model_test(test_name) && !gap_test(test_name)) begin
+  if (!directed_test(test_name) && !model_test(test_name) && !cover_test(test_name) &&
+      !gap_test(test_name)) begin
     check(1'b0, $sformatf("unknown test %s", test_name));
     dispatch_done = 1'b1;
   end
