@@ -25,7 +25,7 @@ coverage:
 	@python3 dv/run/run_tests.py --build-dir $(BUILD_DIR)/cov --jobs $(JOBS) --coverage
 
 mutants:
-	@python3 scripts/mutants.py --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+	@python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 synth:
 	@bash syn/synth.sh $(BUILD_DIR)/synth

@@ -4,18 +4,31 @@
 import argparse
 import concurrent.futures
 import hashlib
+import importlib.util
 import os
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNITS = ["access", "seq", "sched", "collar", "ora", "bira", "repair"]
 TOTAL = 30
+MAX_WAIVED = 2
+KEYS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Mutant builds: lighter C++ optimization, and one object per generated file so that the
+# compiler cache reuses every object the mutant leaves unchanged
+MAKE_FLAGS = "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_FLAGS = ["--output-groups", "0"]
+
+# Mutant watchdog: a multiple of the clean run's cycle count, with a floor
+WATCHDOG_FACTOR = 4
+WATCHDOG_FLOOR = 100000
 
 # Fixed operator list: (kind, pattern, replacement)
 OPERATORS = [
@@ -45,10 +58,10 @@ SKIP = re.compile(
 )
 HEADER = (
     "# Deliberate test bugs: one-line RTL mutants, applied only to a copy of the design.\n"
-    "# id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+    "# A row whose mutant survives on purpose gives the reason in its waiver field; at most\n"
+    "# two rows do.\n"
+    "# " + "\t".join(KEYS) + "\n"
 )
-
-
 def logic_lines(unit):
     """Count the non-blank, non-comment lines of a unit."""
     count = 0
@@ -138,6 +151,7 @@ def draw(args):
                 rows.append({
                     "id": str(next_id), "unit": unit, "kind": kind, "file": file,
                     "line": number, "old": match[2], "new": match[3], "test": "unassigned",
+                    "waiver": "",
                 })
                 next_id += 1
         print(f"draw: {unit}: {count} mutants")
@@ -150,11 +164,16 @@ def read_table():
     if not TABLE.exists():
         return []
     rows = []
-    keys = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-    for text in TABLE.read_text().splitlines():
+    for number, text in enumerate(TABLE.read_text().splitlines(), 1):
         if text.startswith("#") or not text.strip():
             continue
-        rows.append(dict(zip(keys, text.split("\t"))))
+        fields = text.split("\t")
+        if len(fields) not in (len(KEYS) - 1, len(KEYS)):
+            sys.exit(f"{TABLE.relative_to(ROOT)}:{number}: expected {len(KEYS) - 1} or "
+                     f"{len(KEYS)} tab-separated fields, found {len(fields)}")
+        row = dict(zip(KEYS, fields))
+        row.setdefault("waiver", "")
+        rows.append(row)
     return rows
 
 
@@ -163,79 +182,332 @@ def write_table(rows):
     with TABLE.open("w") as handle:
         handle.write(HEADER)
         for row in rows:
-            handle.write("\t".join(row[key] for key in
-                                   ["id", "unit", "kind", "file", "line", "old", "new", "test"]))
-            handle.write("\n")
+            fields = [row.get(key, "") for key in KEYS]
+            if not fields[-1]:
+                fields.pop()
+            handle.write("\t".join(fields) + "\n")
 
 
-def run_one(row, build_dir):
-    """Apply one mutant to a copy and run its test; return (row, outcome, detail)."""
+def locate(row):
+    """Find the row's old text at its line, else at the unique nearest line holding it."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, "gone", f"{row['file']} no longer exists"
+    lines = path.read_text().splitlines()
+    wanted = int(row["line"])
+    if 1 <= wanted <= len(lines) and lines[wanted - 1].strip() == row["old"]:
+        return wanted, "", ""
+    hits = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if not hits:
+        return None, "gone", f"old text no longer in {row['file']}"
+    distance = min(abs(number - wanted) for number in hits)
+    nearest = [number for number in hits if abs(number - wanted) == distance]
+    if len(nearest) > 1:
+        return None, "error", (f"old text left line {wanted} and is equally near lines "
+                               f"{nearest[0]} and {nearest[1]}")
+    return nearest[0], "", f"old text moved from line {wanted} to line {nearest[0]}"
+
+
+def load_runner():
+    """Import the test runner, so that mutants are built and judged as in the suite."""
+    path = ROOT / "dv" / "run" / "run_tests.py"
+    spec = importlib.util.spec_from_file_location("run_tests", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    module.MAKE_FLAGS = MAKE_FLAGS + (" OBJCACHE=ccache" if shutil.which("ccache") else "")
+    return module
+
+
+def runner_args(build_dir, timeout):
+    return argparse.Namespace(build_dir=Path(build_dir).resolve(), include_first="",
+                              coverage=False, rtl_list="", model_dir=ROOT / "dv" / "model",
+                              timeout=timeout)
+
+
+def expand_lists(tokens, base=ROOT):
+    """Replace each -f or -F file list of a Verilator command by the tokens it holds."""
+    result = []
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-f", "-F") and index + 1 < len(tokens):
+            listing = Path(tokens[index + 1])
+            if not listing.is_absolute():
+                listing = ROOT / listing
+            inner = []
+            for text in listing.read_text().splitlines():
+                inner += text.split("//", 1)[0].split()
+            # A -f list names paths from the working folder, a -F list from its own folder
+            result += expand_lists(inner, listing.parent if token == "-F" else ROOT)
+            index += 2
+            continue
+        if not token.startswith(("-", "+")) and (base / token).is_file():
+            token = str(base / token)
+        result.append(token)
+        index += 1
+    return result
+
+
+def build_command(runner, config, args, jobs):
+    """Capture the Verilator command that the test runner uses for one configuration."""
+    captured = []
+    saved = runner.run_build
+    runner.run_build = lambda name, command, out: captured.append(command) or True
+    try:
+        Path(args.build_dir, config).mkdir(parents=True, exist_ok=True)
+        runner.build(config, args, jobs)
+    finally:
+        runner.run_build = saved
+    command = expand_lists(captured[0])
+    return command[:1] + VERILATOR_FLAGS + command[1:]
+
+
+def run_build(command, out):
+    start = time.time()
+    log = Path(out) / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    ok = result.returncode == 0 and (Path(out) / "Vtb_top").exists()
+    detail = ""
+    if not ok:
+        lines = log.read_text(errors="replace").splitlines()
+        errors = [text for text in lines if "%Error" in text or "error:" in text]
+        detail = (errors or lines[-1:] or ["no output"])[0].strip()
+    return ok, time.time() - start, detail
+
+
+def parse_test(row):
+    name, config, seed = row["test"].split(":")
+    return name, config, int(seed)
+
+
+def clean_cycles(log):
+    """Read the cycle count that a top-level test prints at its end."""
+    text = Path(log).read_text(errors="replace")
+    match = re.search(r"^TEST \S+ cycles (\d+)$", text, re.M)
+    return int(match.group(1)) if match else None
+
+
+def mutate(row, number, work):
+    """Write the mutated copy of the row's file into the mutant's own folder."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    text = lines[number - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    copy = work / "src" / row["file"]
+    copy.parent.mkdir(parents=True, exist_ok=True)
+    copy.write_text("".join(lines))
+    return copy
+
+
+def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
+    """Build one mutant for its test's configuration, run the test and name the outcome."""
+    name, config, seed = parse_test(row)
     work = Path(build_dir) / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone", "the drawn line no longer matches"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    name, config, seed = row["test"].split(":")
-    (work / "mutant_list.txt").write_text(f"{name} {config} {seed}\n")
-    command = [sys.executable, "dv/run/run_tests.py", "--build-dir", str(work / "build"),
-               "--jobs", "2", "--list", str(work / "mutant_list.txt"),
-               "--known", str(work / "none.txt")]
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
-    output = result.stdout + result.stderr
-    shutil.rmtree(work, ignore_errors=True)
-    if re.search(r"^build \S+: FAILED", output, re.M):
-        return row, "no build", "the mutant does not compile"
-    if re.search(r"^1 passed, 0 failed", output, re.M):
-        return row, "survived", ""
-    if re.search(r"^0 passed, 1 failed", output, re.M):
-        return row, "killed", ""
-    return row, "error", output[-400:]
+    out = work / config
+    out.mkdir(parents=True)
+    copy = mutate(row, number, work)
+
+    # Point the build at the mutated copy and at the mutant's own output folder. Every
+    # other source keeps its path, so the C++ generated for unchanged code stays the same
+    # and comes from the compiler cache.
+    original = str(ROOT / row["file"])
+    clean_out = str(Path(build_dir) / "clean" / config)
+    command = []
+    swapped = 0
+    for position, token in enumerate(base_command):
+        if token == original:
+            token = str(copy)
+            swapped += 1
+        elif token == clean_out:
+            token = str(out)
+        elif position > 0 and base_command[position - 1] == "-j":
+            token = str(jobs)
+        command.append(token)
+    if swapped != 1:
+        return "error", f"{row['file']} is not a source of the {config} build", 0.0
+
+    ok, build_time, detail = run_build(command, out)
+    if not ok:
+        return "build-error", detail, build_time
+
+    plusargs = []
+    cycles, elapsed = clean
+    if cycles is not None:
+        plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
+    args = runner_args(work, max(600, int(20 * elapsed)))
+    (work / "logs").mkdir(exist_ok=True)
+    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args)
+    total = build_time + run_time
+    if passed:
+        return "survived", "", total
+    if run_time >= args.timeout:
+        return "timeout", f"no end within {args.timeout} s of wall clock, which is no kill", total
+    return "killed", reason, total
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
-    rows = [row for row in rows if row["test"] != "unassigned"]
-    print(f"mutants: running {len(rows)} mutants")
+    start = time.time()
+    table = read_table()
+    rows = [row for row in table if (not args.ids or row["id"] in args.ids)
+            and (not args.units or row["unit"] in args.units)]
+    waived = [row["id"] for row in table if row["waiver"]]
+    print(f"mutants: {len(rows)} rows of {len(table)}, waived rows: "
+          f"{', '.join(waived) or 'none'}", flush=True)
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: FAILED, {len(waived)} rows are waived and at most {MAX_WAIVED} may be")
+        return 1
+    if not shutil.which("ccache"):
+        print("mutants: ccache not found, so every mutant compiles in full", flush=True)
+    runner = load_runner()
+    build_dir = Path(args.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(build_dir)
+    os.environ["CCACHE_NOHASHDIR"] = "1"
+
+    # Find each row's line
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.build_dir) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail = future.result()
-            outcomes[row["id"]] = outcome
-            print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome} {detail}",
-                  flush=True)
-    killed = sum(1 for value in outcomes.values() if value == "killed")
-    waived = {line.split()[0] for line in (ROOT / "dv" / "mutants" / "waived.txt")
-              .read_text().splitlines() if line.strip() and not line.startswith("#")} \
-        if (ROOT / "dv" / "mutants" / "waived.txt").exists() else set()
-    bad = [key for key, value in outcomes.items() if value != "killed" and key not in waived]
-    print(f"mutants: {killed} killed, {len(outcomes) - killed} not killed, "
-          f"{len(waived & set(outcomes))} waived")
-    print(f"{killed} passed, {len(bad)} failed")
-    return 1 if bad else 0
+    places = {}
+    for row in rows:
+        if row["test"] == "unassigned":
+            outcomes[row["id"]] = ("error", "no test assigned")
+            continue
+        number, state, detail = locate(row)
+        if state:
+            outcomes[row["id"]] = (state, detail)
+            continue
+        places[row["id"]] = number
+        if detail:
+            print(f"mutant {row['id']}: {detail}", flush=True)
+    active = [row for row in rows if row["id"] in places]
+    configs = sorted({parse_test(row)[1] for row in active})
+    tests = sorted({parse_test(row) for row in active})
+
+    # Build each configuration without a mutant, which also fills the compiler cache, and
+    # check that every named test passes there; then queue that configuration's mutants
+    clean_args = runner_args(build_dir / "clean", 900)
+    (clean_args.build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    per_build = max(2, args.jobs // max(1, len(configs)))
+    commands = {config: build_command(runner, config, clean_args, per_build)
+                for config in configs}
+    workers = max(1, args.jobs // 2)
+    print(f"mutants: clean builds of {', '.join(configs)}, then {workers} mutants at a time",
+          flush=True)
+
+    def prepare(config):
+        ok, seconds, detail = run_build(commands[config], clean_args.build_dir / config)
+        print(f"clean build {config}: {'ok' if ok else 'FAILED: ' + detail} ({seconds:.0f} s)",
+              flush=True)
+        passing = {}
+        for name, test_config, seed in tests:
+            if test_config != config or not ok:
+                continue
+            _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
+                                                                 clean_args)
+            log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
+            cycles = None if config in runner.UNITS else clean_cycles(log)
+            if passed and cycles is None and config not in runner.UNITS:
+                passed, reason = False, "no cycle count printed"
+            if passed:
+                passing[(name, config, seed)] = (cycles, elapsed)
+            note = f", {cycles} cycles" if cycles is not None else ""
+            print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
+                  f"({elapsed:.1f} s{note})", flush=True)
+        return config, ok, passing
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(configs))) as preparers, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        pending = {preparers.submit(prepare, config) for config in configs}
+        mutants = {}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future not in mutants:
+                    config, ok, passing = future.result()
+                    for row in active:
+                        key = parse_test(row)
+                        if key[1] != config:
+                            continue
+                        if not ok:
+                            outcomes[row["id"]] = ("error", f"the clean {config} build fails")
+                        elif key not in passing:
+                            outcomes[row["id"]] = ("error", "the test fails without the mutant")
+                        else:
+                            job = pool.submit(run_mutant, row, places[row["id"]], runner,
+                                              commands[config], passing[key], build_dir, 2)
+                            mutants[job] = row
+                            pending.add(job)
+                    continue
+                row = mutants[future]
+                state, detail, seconds = future.result()
+                outcomes[row["id"]] = (state, detail)
+                print(f"mutant {row['id']} done: {state} ({seconds:.0f} s)", flush=True)
+                if state == "killed" and not args.keep:
+                    shutil.rmtree(build_dir / f"m{row['id']}", ignore_errors=True)
+
+    # Print one line per row, then the verdict
+    print("mutants: results", flush=True)
+    failures = 0
+    counts = {}
+    for row in rows:
+        state, detail = outcomes[row["id"]]
+        counts[state] = counts.get(state, 0) + 1
+        tag = ""
+        if state == "survived" and row["waiver"]:
+            tag = f" (waived: {row['waiver']})"
+        elif state != "killed":
+            failures += 1
+        place = f"{row['file']}:{places.get(row['id'], row['line'])}"
+        text = f": {detail}" if detail else ""
+        print(f"mutant {row['id']:>2} {place} {row['test']}: {state}{tag}{text}")
+    summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
+    verdict = "FAILED" if failures else "ok"
+    print(f"mutants: {verdict}, {summary}, {failures} not accepted, "
+          f"{time.time() - start:.0f} s", flush=True)
+    return 1 if failures else 0
+
+
+def renumber(args):
+    """Write the line that each row's old text now sits on back into the table."""
+    rows = read_table()
+    moved = 0
+    for row in rows:
+        number, state, detail = locate(row)
+        if state:
+            print(f"mutant {row['id']}: {state}: {detail}")
+        elif detail:
+            print(f"mutant {row['id']}: {detail}")
+            row["line"] = str(number)
+            moved += 1
+    write_table(rows)
+    print(f"renumber: {moved} rows moved")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    draw_parser = sub.add_parser("draw")
+    draw_parser = sub.add_parser("draw", help="add rows drawn with shuf")
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--units", nargs="*")
-    run_parser = sub.add_parser("run")
+    run_parser = sub.add_parser("run", help="run every row against its test")
     run_parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--ids", nargs="*", help="run only these rows")
+    run_parser.add_argument("--keep", action="store_true", help="keep the killed mutants' builds")
+    sub.add_parser("renumber", help="store the new line of each row whose line moved")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "renumber":
+        return renumber(args)
     return run(args)
 
 

@@ -389,6 +389,7 @@ initial begin : run_unknown
 end
 
 task automatic finish_test();
+  $display("TEST %s cycles %0d", test_name, cycle);
   if (bad_command_worst != 0) $display("bad-command worst case: %0d cycles", bad_command_worst);
   if (error_count == 0) $display("TEST %s PASS", test_name);
   else $display("TEST %s FAIL: %s (%0d errors)", test_name, first_error, error_count);

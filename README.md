@@ -63,7 +63,7 @@ The checks need Verilator 5, slang, Yosys with read_slang and SymbiYosys. CI run
 `bash .ci/run`, which installs the system packages it uses and then runs the check command:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | target | what it does |
@@ -72,6 +72,7 @@ make lint elab test
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs (not in CI yet, see below) |
+| `make mutants` | builds each deliberate test bug of `dv/mutants/mutants.tsv` from a copy of its file, runs the row's test on it and prints one line per row (killed, survived, gone, build-error); fails on a survivor without a waiver, a build error, a gone row or a test that fails without the mutant. Needs ccache to finish in CI time |
 | `make synth` | full-size synthesis for ASAP7 and slow-corner timing with OpenSTA |
 | `make pnr` | OpenROAD flow on the reduced build of `syn/rl_pnr_top.sv` |
 
