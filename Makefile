@@ -26,7 +26,7 @@ coverage:
 	@python3 scripts/coverage.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS)
 
 mutants:
-	@python3 scripts/mutants.py --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+	@python3 scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 synth:
 	@bash syn/synth.sh $(BUILD_DIR)/synth
