@@ -441,7 +441,8 @@ task automatic test_serial_same_direction();
   elements.push_back(model_element(1, 2, 1, 0, '{5}, 1'b1));
   model_load_ucode(elements);
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_UCODE, 0, 1'b1, READOUT_STREAM);
-  model_check("checkerboard pauses", 1'b1, 1'b1);
+  // Check no test time here, because the stuck cell's failing reads may hold the group
+  model_check("checkerboard pauses", 1'b1, 1'b0);
 endtask
 
 // A stuck column of a serial lane: one spare column, and a passing run after the merged apply
