@@ -62,14 +62,16 @@ Checks not yet run or not yet passing
    * - ``make coverage``
      - Not measured against the 90% line and branch target.
    * - Mutants
-     - The table of 30 deliberate test bugs is drawn (``dv/mutants/mutants.tsv``) but the
-       run is not in CI.
+     - ``make mutants`` runs in CI and fails until every row is killed or waived. In the
+       first full run of the table (4 jobs on a shared machine), 19 mutants were killed,
+       10 survived their named test, row 29 did not build (its width cast is not legal, so
+       the row is to be replaced by a new draw), and row 25 (rl_bira) was stopped after
+       5 minutes against 82 s for the clean test: the unit testbench of rl_bira has no
+       cycle watchdog, so a hang there ends only at the wall-clock limit, which is no kill.
+       Row 3 has since been pointed at ``soft_reset`` and is killed. The survivors, rows 6,
+       7, 9, 10, 11, 14, 22, 27, 28 and 30, need new tests or an equivalence proof.
    * - TAP command rejection time
      - The 64-cycle bound is measured for APB commands only. For the TAP, the arrival time
        in the core is not visible at the ports.
    * - APB and TAP popping the log in the same cycle
      - Only interleaved pops are tested.
-   * - Mutant run
-     - Of the first three mutants run, two were killed and one (row 3, the error register
-       reset) survived its assigned test ``reg_reset``, which never sets the register. It
-       needs a test that reads the error register after a rejection.
