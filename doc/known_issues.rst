@@ -63,8 +63,8 @@ Checks not yet run or not yet passing
      - Not measured against the 90% line and branch target.
    * - Mutants
      - ``make mutants`` runs in CI and fails until every row is killed or waived. In the
-       first full run of the table (4 jobs on a shared machine), 19 mutants were killed,
-       10 survived their named test, row 29 did not build (its width cast is not legal, so
+       first full run of the table (4 jobs on a shared machine), 17 mutants were killed,
+       11 survived their named test, row 29 did not build (its width cast is not legal, so
        the row is to be replaced by a new draw), and row 25 (rl_bira) was stopped after
        5 minutes against 82 s for the clean test: the unit testbench of rl_bira has no
        cycle watchdog, so a hang there ends only at the wall-clock limit, which is no kill.
