@@ -174,3 +174,16 @@ Checks not yet run or not yet passing
        test ``error_register`` now reads the register after rejections, soft reset, core
        reset and an error in the first cycle after core reset, and passes, but the mutant
        has not been run against it yet.
+     - ``make mutants`` runs in CI and fails until every row is killed or waived. In the
+       first full run of the table (4 jobs on a shared machine), 17 mutants were killed,
+       11 survived their named test, row 29 did not build (its width cast is not legal, so
+       the row is to be replaced by a new draw), and row 25 (rl_bira) was stopped after
+       5 minutes against 82 s for the clean test: the unit testbench of rl_bira has no
+       cycle watchdog, so a hang there ends only at the wall-clock limit, which is no kill.
+       Row 3 has since been pointed at ``soft_reset`` and is killed. The survivors, rows 6,
+       7, 9, 10, 11, 14, 22, 27, 28 and 30, need new tests or an equivalence proof.
+   * - TAP command rejection time
+     - The 64-cycle bound is measured for APB commands only. For the TAP, the arrival time
+       in the core is not visible at the ports.
+   * - APB and TAP popping the log in the same cycle
+     - Only interleaved pops are tested.
