@@ -1105,8 +1105,8 @@ The allocation that the analysis publishes never enables a flagged spare.
        also had suspect reads, which the analysis does not see (see Fault location)
 
 The verdict of a memory is replaced by each run that includes it. While the analysis of a
-failing memory is still running, its verdict reads fail (5), and it changes to repairable
-or unrepairable before the run ends.
+failing memory is still running, its verdict reads fail (5), and it changes to repairable,
+repairable unconfirmed or unrepairable before the run ends.
 
 eFuse image and repair
 ----------------------
