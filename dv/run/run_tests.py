@@ -38,6 +38,11 @@ MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLO
 # Coverage collected by the coverage builds: lines, branches and the named cover points
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
+# The 64-memory builds are left without coverage. Instrumented, they come to about 370 MB of
+# C++ each, which does not compile within the CI time, and their 64 lanes run the same RTL
+# lines as the lanes of the smaller builds.
+UNCOVERED_CONFIGS = {"many", "default"}
+
 LOG_SOURCES = [
     "rtl/common/rl_pkg.sv", "rtl/ora/rl_ora_log.sv", "rtl/checkers/rl_ora_log_checker.sv",
     "dv/unit/ora_log/tb_rl_ora_log.sv",
@@ -192,8 +197,13 @@ def input_digest(args):
     return digest.hexdigest()
 
 
+def covered(args, config):
+    """Return whether a configuration is built and run with coverage."""
+    return args.coverage and config not in UNCOVERED_CONFIGS
+
+
 def build_folder(args, config):
-    return Path(args.build_dir) / (f"{config}_cov" if args.coverage else config)
+    return Path(args.build_dir) / (f"{config}_cov" if covered(args, config) else config)
 
 
 def unit_command(config, out, args):
@@ -203,7 +213,7 @@ def unit_command(config, out, args):
         "-Mdir", str(out), "--prefix", "Vtb_top", "-o", "Vtb_top",
         "--output-groups", str(SMALL_OUTPUT_GROUPS),
     ]
-    if args.coverage:
+    if covered(args, config):
         command += COVERAGE_OPTIONS
     return command + parameters + [str(ROOT / f) for f in sources]
 
@@ -220,7 +230,7 @@ def top_command(config, out, args):
         command.append(f"+incdir+{args.include_first}")
     command += [f"+incdir+{ROOT / 'dv' / 'tb'}", f"+incdir+{ROOT / 'dv' / 'tests'}"]
     command += [f"+define+{name}" for name in CONFIGS[config]]
-    if args.coverage:
+    if covered(args, config):
         command += COVERAGE_OPTIONS
     for waivers in (ROOT / "lint" / "verilator_waivers.vlt", ROOT / "dv" / "tb" / "tb_config.vlt"):
         if waivers.exists():
@@ -230,7 +240,7 @@ def top_command(config, out, args):
     command += model_sources(args.model_dir)
     command += [str(ROOT / f) for f in TB_FILES[1:]]
     command.append(str(ROOT / "dv" / "tb" / "tb_top.sv"))
-    if args.coverage:
+    if covered(args, config):
         command += cover_sources()
     return command
 
@@ -275,7 +285,7 @@ def run_one(test, args, jobs):
     log = logs / f"{name}.{config}.{seed}.log"
     command = [str(binary), f"+TEST={name}", f"+SEED={seed}", f"+seed={seed}",
                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
-    if args.coverage:
+    if covered(args, config):
         data = Path(args.build_dir) / "coverage" / f"{name}.{config}.{seed}.dat"
         data.unlink(missing_ok=True)
         command.append(f"+verilator+coverage+file+{data}")
@@ -315,7 +325,8 @@ def run_one(test, args, jobs):
 def merge_coverage(args, results):
     """Merge the coverage data of the tests that ran into one file."""
     folder = Path(args.build_dir) / "coverage"
-    data = [folder / f"{name}.{config}.{seed}.dat" for name, config, seed, *_ in results]
+    data = [folder / f"{name}.{config}.{seed}.dat" for name, config, seed, *_ in results
+            if covered(args, config)]
     missing = [str(p.name) for p in data if not p.exists()]
     present = [str(p) for p in data if p.exists()]
     merged = Path(args.build_dir) / "coverage.dat"
