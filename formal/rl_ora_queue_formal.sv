@@ -10,15 +10,15 @@ module rl_ora_queue_formal
     input logic clk,
 
     // Collar request, read data and slot context
-    input logic                       access,
-    input logic                       write,
-    input logic                       data,
-    input bg_t                        background,
-    input logic          [ADDR_W-1:0] address,
-    input logic          [DATA_W-1:0] read_data,
-    input slot_info_t                 slot_info,
-    input logic                       slot_quiet,
-    input logic                       run_clear,
+    input logic                    access,
+    input logic                    write,
+    input logic                    data,
+    input bg_t                     background,
+    input logic       [ADDR_W-1:0] address,
+    input logic       [DATA_W-1:0] read_data,
+    input slot_info_t              slot_info,
+    input logic                    slot_quiet,
+    input logic                    run_clear,
 
     // Read to follow, and the arbiter side
     input logic watch_now,
@@ -49,11 +49,16 @@ module rl_ora_queue_formal
   logic result_valid;
   logic result_fail;
   logic mem_fail;
+  logic mem_suspect;
   logic lane_hold;
   logic lane_idle;
   logic available;
   logic available_second;
-  fail_read_t head;
+  read_info_t head_info;
+  logic [DATA_W-1:0] head_fail;
+  logic [RETEST_W-1:0] head_received;
+  logic [DATA_W-1:0] head_read_fail;
+  logic [COUNT_W-1:0][DATA_W-1:0] head_retest_fail;
   logic take;
   logic free;
   logic [BIT_W-1:0] compare_fail_count;
@@ -92,11 +97,16 @@ module rl_ora_queue_formal
       .result_valid(result_valid),
       .result_fail(result_fail),
       .mem_fail(mem_fail),
+      .mem_suspect(mem_suspect),
       .lane_hold(lane_hold),
       .lane_idle(lane_idle),
       .available(available),
       .available_second(available_second),
-      .head(head),
+      .head_info(head_info),
+      .head_fail(head_fail),
+      .head_received(head_received),
+      .head_read_fail(head_read_fail),
+      .head_retest_fail(head_retest_fail),
       .take(take),
       .free(free),
       .compare_fail_count(compare_fail_count),
@@ -142,8 +152,8 @@ module rl_ora_queue_formal
 
   always_comb begin
     for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      expected_now[bit_index] = data ^ pattern_bit(background, address, BIT_W'(bit_index),
-                                                   MUX_LOG2_W'(MUX_LOG2));
+      expected_now[bit_index] = data ^
+          pattern_bit(background, address, BIT_W'(bit_index), MUX_LOG2_W'(MUX_LOG2));
     end
   end
 
@@ -216,7 +226,7 @@ module rl_ora_queue_formal
   endfunction
 
   function automatic logic [LEVEL_W-1:0] wrap_offset(logic [PTR_W-1:0] index,
-                                                      logic [PTR_W-1:0] base);
+                                                     logic [PTR_W-1:0] base);
     return (index >= base) ? LEVEL_W'(index - base) : LEVEL_W'(index + DEPTH - base);
   endfunction
 
@@ -264,9 +274,10 @@ module rl_ora_queue_formal
       // The watched read leaves in order with its vector and address
       assert (!watching || ahead < pushed);
       if (watch_taken) begin
-        assert (head.fail[WIDTH-1:0] == watch_vector);
-        assert (head.fail[DATA_W-1:WIDTH] == '0);
-        assert (head.info.address == watch_address);
+        assert (head_fail[WIDTH-1:0] == watch_vector);
+        assert (head_fail[DATA_W-1:WIDTH] == '0);
+        assert (head_info.address == watch_address);
+        assert (!head_info.retest_mode);
       end
     end
   end
