@@ -85,7 +85,7 @@ Proofs and depths
        or not. While commands are outstanding one completes at least every 8 cycles.
        Every accepted command posts exactly one completion record, in order, and the
        status FIFO never overflows.
-     - abc pdr, unbounded
+     - smtbmc k-induction of depth 12, unbounded
    * - ``rl_reject`` ``prove``
      - ``rl_access`` without the TAP, 2 memories, any APB traffic that keeps to the
        protocol.
@@ -98,7 +98,10 @@ The harness rules are those of the neighbouring units: configuration registers h
 while a run is busy (the lock of the register file), a sequencer steps its positions in
 order and stalls at will, reads stop three cycles after a lane raises its hold (the slot
 hold register, the sequencer operation register and the lane request register), and the
-arbiter takes only what a lane offers and frees what it took. The lane queue proof runs with
+arbiter takes only what a lane offers and frees what it took. The completion proof also
+asserts the order of the commands in the executor queue (sequence number, opcode and source
+of every waiting entry and of the running command), because the k-induction needs these
+invariants to close. They are proved together with the properties and are never assumed. The lane queue proof runs with
 retest off, so the retest holders and the retest result store of the lane are covered by
 simulation only.
 

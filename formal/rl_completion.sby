@@ -1,4 +1,4 @@
-# Bounded completion of accepted commands, unbounded proof
+# Bounded completion of accepted commands, unbounded proof by k-induction
 
 [tasks]
 prove
@@ -6,11 +6,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

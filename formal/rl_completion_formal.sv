@@ -263,6 +263,45 @@ module rl_completion_formal
     end
   end
 
+  // Slot of the command that waits offset places behind the queue head
+  function automatic int queue_slot(int read_ptr, int offset);
+    return (read_ptr + offset) % CMD_QUEUE_DEPTH;
+  endfunction
+
+  // Invariants that close the induction: queue contents in sequence order
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (!dut.sampled) begin
+        assert (queue_count == '0 && !command_running && in_flight == '0);
+        assert (dut.status_count == '0 && !dut.auto_active);
+      end
+      if (command_running) begin
+        assert (dut.current_sequence == post_sequence);
+        assert (dut.current_opcode == shadow_opcode[post_tag]);
+        assert (dut.current_source == shadow_source[post_tag]);
+      end
+      assert (int'(dut.write_ptr) == queue_slot(int'(dut.read_ptr), int'(queue_count)));
+      for (int offset = 0; offset < CMD_QUEUE_DEPTH; offset++) begin
+        if (QUEUE_W'(offset) < queue_count) begin
+          assert (dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].opcode >= CMD_RUN && dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].opcode <= CMD_SOFT_RESET);
+          assert (dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].sequence_number == post_sequence + SEQUENCE_W'(command_running) + SEQUENCE_W'(offset));
+          assert (dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].opcode == shadow_opcode[post_tag+TAG_W'(command_running)+TAG_W'(offset)]);
+          assert (dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].source == shadow_source[post_tag+TAG_W'(command_running)+TAG_W'(offset)]);
+        end
+      end
+    end
+  end
+
   // Properties on registered state
   always_ff @(posedge clk) begin
     if (rst_n) begin
