@@ -101,9 +101,9 @@ hold register, the sequencer operation register and the lane request register), 
 arbiter takes only what a lane offers and frees what it took. The completion proof also
 asserts the order of the commands in the executor queue (sequence number, opcode and source
 of every waiting entry and of the running command), because the k-induction needs these
-invariants to close. They are proved together with the properties and are never assumed. The lane queue proof runs with
-retest off, so the retest holders and the retest result store of the lane are covered by
-simulation only.
+invariants to close. They are proved together with the properties and are never assumed.
+The lane queue proof runs with retest off, so the retest holders and the retest result
+store of the lane are covered by simulation only.
 
 Assertions in simulation
 ------------------------
