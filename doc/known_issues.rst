@@ -127,13 +127,13 @@ Checks not yet run or not yet passing
        at scheduler level for 30 cycles. The fail log invariants, the lane order and masking,
        the budget, the lane queue, completion and rejection are unbounded proofs.
    * - Run time of ``make formal``
-     - Not measured on free cores. On the shared machine under a load average of 30 to 50
-       and with little free memory, a full run with three tasks at a time did not finish
-       cleanly: several lane proofs, the completion proof and the earlier, deeper fail log
-       conservation task ran past a 600 s limit. Run alone, the lane proofs took 30 s to
-       250 s each and the completion proof 471 s (241 s of processor time), which is close
-       to the default limit of 300 s per task. The processor time of all tasks adds up to
-       roughly 25 to 30 minutes, so four free cores are needed to stay near 8 minutes.
+     - Not measured on free cores. On the shared machine under a load average of about 14 on
+       8 cores, a full run with three tasks at a time (``FORMAL_JOBS=3``) passed all 19 tasks
+       in 199 s. The longest tasks were the scheduler visit bound (101 s), the fail log
+       conservation bound (75 s) and the lane proof ``d6_mux2`` (57 s). The completion proof
+       took 27 s by k-induction, where its earlier abc pdr proof took 471 s (241 s of
+       processor time). Under heavier load (a load average of 30 to 50) earlier runs of
+       several lane proofs went past a 600 s limit.
    * - Lane queue proof with retest on
      - The lane queue proof runs with retest off. The retest holders and the retest result
        store are checked by the bound checker in simulation only.
