@@ -1263,5 +1263,5 @@ Meeting points
    * - TAP reset during a TAP access handshake
      - The access completes once or not at all
    * - Core reset during a TAP access handshake
-     - The access is not performed. The TAP sees it completed with its error flag set,
-       and no spurious access follows the reset
+     - The access is not performed. The TAP sees it completed with its error flag set and
+       read data 0, and no spurious access follows the reset
