@@ -250,15 +250,12 @@ def expand_lists(tokens, base=ROOT):
 
 def build_command(runner, config, args, jobs):
     """Capture the Verilator command that the test runner uses for one configuration."""
-    captured = []
-    saved = runner.run_build
-    runner.run_build = lambda name, command, out: captured.append(command) or True
-    try:
-        Path(args.build_dir, config).mkdir(parents=True, exist_ok=True)
-        runner.build(config, args, jobs)
-    finally:
-        runner.run_build = saved
-    command = expand_lists(captured[0])
+    out = Path(args.build_dir, config)
+    out.mkdir(parents=True, exist_ok=True)
+    command = expand_lists(runner.top_command(config, out, args))
+    command += ["--build", "-j", str(jobs)]
+    for flag in runner.MAKE_FLAGS.split():
+        command += ["--MAKEFLAGS", flag]
     return command[:1] + VERILATOR_FLAGS + command[1:]
 
 
