@@ -218,6 +218,19 @@ def load_runner():
     return module
 
 
+class FreeSlots:
+    """Job slots for the test runner's run_one: the mutant pool already limits the runs."""
+
+    def acquire(self):
+        return None
+
+    def release(self, token):
+        pass
+
+
+FREE_SLOTS = FreeSlots()
+
+
 def runner_args(build_dir, timeout):
     return argparse.Namespace(build_dir=Path(build_dir).resolve(), include_first="",
                               coverage=False, rtl_list="", model_dir=ROOT / "dv" / "model",
@@ -337,7 +350,8 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
     args = runner_args(work, max(600, int(20 * elapsed)))
     (work / "logs").mkdir(exist_ok=True)
-    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args)
+    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args,
+                                                        FREE_SLOTS)
     total = build_time + run_time
     if passed:
         return "survived", "", total
@@ -404,7 +418,7 @@ def run(args):
             if test_config != config or not ok:
                 continue
             _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
-                                                                 clean_args)
+                                                                 clean_args, FREE_SLOTS)
             log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
             cycles = None if config in runner.UNITS else clean_cycles(log)
             if passed and cycles is None and config not in runner.UNITS:
