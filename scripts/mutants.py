@@ -282,7 +282,7 @@ def parse_test(row):
 
 
 def clean_cycles(log):
-    """Read the cycle count that a top-level test prints at its end."""
+    """Read the cycle count that a test prints at its end (unit testbenches may not)."""
     text = Path(log).read_text(errors="replace")
     match = re.search(r"^TEST \S+ cycles (\d+)$", text, re.M)
     return int(match.group(1)) if match else None
@@ -409,7 +409,7 @@ def run(args):
             _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
                                                                  clean_args)
             log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
-            cycles = None if config in runner.UNITS else clean_cycles(log)
+            cycles = clean_cycles(log)
             if passed and cycles is None and config not in runner.UNITS:
                 passed, reason = False, "no cycle count printed"
             if passed:

@@ -85,6 +85,21 @@ module tb_rl_bira;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle watchdog, so that a hang fails instead of running to the wall-clock limit
+  longint unsigned max_cycles = 20000000;
+
+  initial begin
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+  end
+
+  always @(posedge clk) begin
+    if (longint'(cycle) >= max_cycles) begin
+      $display("ERROR cycle %0d: watchdog, no end after %0d cycles", cycle, max_cycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   function automatic void report_error(string message);
     errors++;
     case_errors++;
@@ -1157,6 +1172,7 @@ module tb_rl_bira;
       failed++;
       $display("target 97%% of repairable maps repaired: FAILED");
     end
+    $display("TEST bira cycles %0d", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
