@@ -249,17 +249,27 @@ def expand_lists(tokens, base=ROOT):
 
 
 def build_command(runner, config, args, jobs):
-    """Capture the Verilator command that the test runner uses for one configuration."""
-    captured = []
-    saved = runner.run_build
-    runner.run_build = lambda name, command, out: captured.append(command) or True
-    try:
-        Path(args.build_dir, config).mkdir(parents=True, exist_ok=True)
-        runner.build(config, args, jobs)
-    finally:
-        runner.run_build = saved
-    command = expand_lists(captured[0])
-    return command[:1] + VERILATOR_FLAGS + command[1:]
+    """Take the Verilator command that the test runner uses for one configuration, and let
+    Verilator run the compile itself."""
+    out = runner.build_folder(args, config)
+    out.mkdir(parents=True, exist_ok=True)
+    if config in runner.UNITS:
+        command = runner.unit_command(config, out, args)
+    else:
+        command = runner.top_command(config, out, args)
+    command = expand_lists(command)
+    return command + VERILATOR_FLAGS + ["--build", "-j", str(jobs), "-MAKEFLAGS",
+                                        runner.MAKE_FLAGS]
+
+
+class SlotFree:
+    """Stand-in for the runner's job pool: the mutant workers already limit the load."""
+
+    def acquire(self):
+        return None
+
+    def release(self, token):
+        pass
 
 
 def run_build(command, out):
@@ -340,7 +350,8 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
     args = runner_args(work, max(600, int(20 * elapsed)))
     (work / "logs").mkdir(exist_ok=True)
-    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args)
+    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args,
+                                                           SlotFree())
     total = build_time + run_time
     if passed:
         return "survived", "", total
@@ -407,7 +418,7 @@ def run(args):
             if test_config != config or not ok:
                 continue
             _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
-                                                                 clean_args)
+                                                                 clean_args, SlotFree())
             log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
             cycles = clean_cycles(log)
             if passed and cycles is None and config not in runner.UNITS:
