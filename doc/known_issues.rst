@@ -182,6 +182,13 @@ Checks not yet run or not yet passing
        cycle watchdog, so a hang there ends only at the wall-clock limit, which is no kill.
        Row 3 has since been pointed at ``soft_reset`` and is killed. The survivors, rows 6,
        7, 9, 10, 11, 14, 22, 27, 28 and 30, need new tests or an equivalence proof.
+       Rows 28 (its text left ``rl_repair.sv``) and 29 have left the table, and rows 31
+       and 32 were drawn for the repair unit in their place. The unit testbench of rl_bira
+       now has a cycle watchdog (``+MAX_CYCLES``). Rows 25, 27, 30, 31 and 32 were run
+       since and are killed. Rows 14 and 22 are not killed and are believed equivalent:
+       the slot's ``result_valid`` is high only in reset and the first cycle after it, when
+       the sequencer's read counters are zero and ignore it, and the second column of a
+       single-bit event is read by rl_bira only for two-bit events.
    * - TAP command rejection time
      - The 64-cycle bound is measured for APB commands only. For the TAP, the arrival time
        in the core is not visible at the ports.
