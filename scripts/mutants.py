@@ -218,19 +218,6 @@ def load_runner():
     return module
 
 
-class FreeSlots:
-    """Job slots for the test runner's run_one: the mutant pool already limits the runs."""
-
-    def acquire(self):
-        return None
-
-    def release(self, token):
-        pass
-
-
-FREE_SLOTS = FreeSlots()
-
-
 def runner_args(build_dir, timeout):
     return argparse.Namespace(build_dir=Path(build_dir).resolve(), include_first="",
                               coverage=False, rtl_list="", model_dir=ROOT / "dv" / "model",
@@ -262,14 +249,27 @@ def expand_lists(tokens, base=ROOT):
 
 
 def build_command(runner, config, args, jobs):
-    """Capture the Verilator command that the test runner uses for one configuration."""
-    out = Path(args.build_dir, config)
+    """Take the Verilator command that the test runner uses for one configuration, and let
+    Verilator run the compile itself."""
+    out = runner.build_folder(args, config)
     out.mkdir(parents=True, exist_ok=True)
-    command = expand_lists(runner.top_command(config, out, args))
-    command += ["--build", "-j", str(jobs)]
-    for flag in runner.MAKE_FLAGS.split():
-        command += ["--MAKEFLAGS", flag]
-    return command[:1] + VERILATOR_FLAGS + command[1:]
+    if config in runner.UNITS:
+        command = runner.unit_command(config, out, args)
+    else:
+        command = runner.top_command(config, out, args)
+    command = expand_lists(command)
+    return command + VERILATOR_FLAGS + ["--build", "-j", str(jobs), "-MAKEFLAGS",
+                                        runner.MAKE_FLAGS]
+
+
+class SlotFree:
+    """Stand-in for the runner's job pool: the mutant workers already limit the load."""
+
+    def acquire(self):
+        return None
+
+    def release(self, token):
+        pass
 
 
 def run_build(command, out):
@@ -292,7 +292,7 @@ def parse_test(row):
 
 
 def clean_cycles(log):
-    """Read the cycle count that a top-level test prints at its end."""
+    """Read the cycle count that a test prints at its end (unit testbenches may not)."""
     text = Path(log).read_text(errors="replace")
     match = re.search(r"^TEST \S+ cycles (\d+)$", text, re.M)
     return int(match.group(1)) if match else None
@@ -351,7 +351,7 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
     args = runner_args(work, max(600, int(20 * elapsed)))
     (work / "logs").mkdir(exist_ok=True)
     _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args,
-                                                        FREE_SLOTS)
+                                                           SlotFree())
     total = build_time + run_time
     if passed:
         return "survived", "", total
@@ -418,9 +418,9 @@ def run(args):
             if test_config != config or not ok:
                 continue
             _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
-                                                                 clean_args, FREE_SLOTS)
+                                                                 clean_args, SlotFree())
             log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
-            cycles = None if config in runner.UNITS else clean_cycles(log)
+            cycles = clean_cycles(log)
             if passed and cycles is None and config not in runner.UNITS:
                 passed, reason = False, "no cycle count printed"
             if passed:
