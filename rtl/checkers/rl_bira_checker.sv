@@ -70,6 +70,10 @@ module rl_bira_checker
   event_held :
   assert property (event_valid && !event_ready |=> event_valid && $stable(event_data));
 
+  // A single-bit event carries no second column
+  event_second_clear :
+  assert property (event_valid && (event_data.bit_count == 2'd1) |-> event_data.column_second == '0);
+
   // Every taken event is applied in the next cycle
   event_applied :
   assert property (event_valid && event_ready && (32'(event_data.memory) < NUM_MEM) |=>
