@@ -121,23 +121,24 @@ Second review
        same step, so the log blames good bits and the analysis spends a spare row where
        one spare column would do.
      - high
-     - Partly fixed. A failing position after the first failing position of the same serial
-       pass is logged as suspect and sends no event to the analysis. The located position can
-       still be a good bit, which is listed as a known issue.
-     - ``serial_march`` (suspect records); the wrong-column case has no passing test
+     - The built-in programs alternate the shift direction on serial groups, and a failing
+       serial read is located from a pass opposite to the last write element, with uniform
+       backgrounds (rows L1 to L6 below). Reads that cannot be located are suspect and send
+       no event to the analysis.
+     - ``serial_stuck_sweep``, ``serial_column_repair``
    * - S2
      - A defective spare already active counted as covered, giving a false repairable
        verdict.
      - high
      - A failure on a line served by an active spare marks the spare defective and moves
        the line to a free spare, or the memory is unrepairable.
-     - unit test ``bira`` (defective active spares); no top-level test yet
+     - unit test ``bira`` (defective active spares), ``defect_rerun``
    * - S3
      - A second run could overwrite the repairs applied after the first, because the
        analysis started only from the fuse image.
      - high
      - The analysis starts from the spares active in the collars, and the merge keeps them.
-     - unit test ``bira`` (runs with spares in use); no top-level two-run test yet
+     - unit test ``bira`` (runs with spares in use), ``defect_rerun``, ``defect_power_on``
    * - S4
      - Deduplication merged records that differed in background or class, and a drop
        counted a multi-observation record as one.
@@ -213,7 +214,7 @@ cells in a behavioural memory, and worked the cases below through the rule.
        every read of the word reads it.
      - low
      - Stated as a limit.
-     - ``serial_stuck_sweep`` (read-destructive cases)
+     - ``serial_mid_word``
    * - L6
      - The collar's copy after a write, the effect of retest reads on the copy, the scope of
        a pass and the width W were not stated, so a model and the RTL could log different
