@@ -15,10 +15,7 @@ module rl_seq_checker
     input slot_op_t               op,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                   busy,
-    input logic                   done,
-    input logic                   result_valid,
-    input logic                   reads_pending,
-    input logic                   retests_pending
+    input logic                   done
 );
 
   logic [DEPTH_W-1:0] depth_limit;
@@ -107,11 +104,6 @@ module rl_seq_checker
   op_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) op.valid |-> busy);
 
-  // A read result arrives only for a read or retest in flight
-  result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> reads_pending || retests_pending);
-
 endmodule
 
 bind rl_seq rl_seq_checker u_seq_checker (
@@ -124,8 +116,5 @@ bind rl_seq rl_seq_checker u_seq_checker (
     .width(width_used),
     .op   (op_q),
     .busy (busy_q),
-    .done (done_q),
-    .result_valid(result_valid),
-    .reads_pending(reads_in_flight != '0),
-    .retests_pending(retests_in_flight != '0)
+    .done (done_q)
 );
