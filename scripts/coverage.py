@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 RUNNER = ROOT / "dv" / "run" / "run_tests.py"
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
+KNOWN_MISSES = ROOT / "dv" / "cover" / "known_misses.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -71,6 +72,18 @@ def rtl_file(name):
     if len(parts) < 2 or parts[0] != "rtl" or parts[1] == "checkers":
         return None
     return str(relative)
+
+
+def read_known_misses(path):
+    """Cover points listed as known misses, each with its reason."""
+    known = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            text = text.split("#", 1)[0].strip()
+            if text:
+                name, _, reason = text.partition(" ")
+                known[name] = reason.strip()
+    return known
 
 
 def read_exclusions(path):
@@ -214,16 +227,29 @@ def main():
     print(f"coverage: {len(exclusions)} exclusions, "
           f"{sum(e['points'] for e in exclusions)} points excluded")
 
-    # Cover points by name
+    # Cover points by name. A miss listed in the known misses is reported but does not fail,
+    # as a known test failure does not.
+    known = read_known_misses(KNOWN_MISSES)
     missed = [name for name, count in covers.items() if count == 0]
     print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for name in sorted(covers):
-        print(f"  {'hit ' if covers[name] else 'MISS'} {covers[name]:10} {name}")
+        tag = "hit " if covers[name] else ("MISS (known)" if name in known else "MISS")
+        print(f"  {tag} {covers[name]:10} {name}")
     if not covers:
         print("coverage: FAILED, no cover points in the data")
         status = 1
+    for name in sorted(known):
+        if name not in covers:
+            print(f"coverage: FAILED, known miss {name} names no cover point")
+            status = 1
+        elif covers[name]:
+            print(f"coverage: known miss {name} was hit, take it off the list")
+    unknown = [name for name in missed if name not in known]
     if missed:
-        print(f"coverage: FAILED, {len(missed)} cover points never hit")
+        print(f"coverage: {len(missed)} cover points never hit, {len(missed) - len(unknown)} "
+              f"of them listed as known misses")
+    if unknown:
+        print(f"coverage: FAILED, {len(unknown)} cover points never hit and not listed")
         status = 1
 
     # Targets
