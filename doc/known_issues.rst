@@ -83,3 +83,18 @@ Checks not yet run or not yet passing
        because instrumented they come to about 370 MB of C++ each, which does not compile
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
+   * - Nine cover points missed
+     - ``make coverage`` hits 81 of the 90 cover points. The misses are listed with their
+       reasons in ``dv/cover/known_misses.txt``: slots 5 to 7, all slots running and a group
+       waiting for tokens (these happen only in the 64-memory builds, which carry no
+       coverage), the intermittent retest class, a saturated repeat count, and the hold and
+       hold timeout of the fail log (no coverage-build test reaches them). They need tests
+       on a coverage build.
+   * - ``make synth`` at full size
+     - Not measured. The first full-size run was stopped by the out-of-memory killer after
+       53 minutes while other builds shared the machine. The second, with the unit hierarchy
+       kept, had reached technology mapping unit by unit after more than an hour and had
+       not finished when this record was written. There are no full-size slack, path or
+       per-unit figures. The layout build, synthesized with the unit hierarchy kept
+       (``make synth-pnr``, before the arbiter change), had +881.1 ps worst setup slack at
+       the slow corner before placement, its worst paths through the eFuse image CRC.

@@ -248,6 +248,14 @@ def expand_lists(tokens, base=ROOT):
     return result
 
 
+def listed_plusargs(runner, name, config, seed):
+    """Plusargs that the test list gives this test, configuration and seed."""
+    for test in runner.read_tests(ROOT / "dv" / "tests" / "test_list.txt"):
+        if test[:3] == (name, config, int(seed)):
+            return list(test[3])
+    return []
+
+
 def build_command(runner, config, args, jobs):
     """Take the Verilator command that the test runner uses for one configuration, and let
     Verilator run the compile itself."""
@@ -344,7 +352,7 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
     if not ok:
         return "build-error", detail, build_time
 
-    plusargs = []
+    plusargs = listed_plusargs(runner, name, config, seed)
     cycles, elapsed = clean
     if cycles is not None:
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
@@ -417,7 +425,8 @@ def run(args):
         for name, test_config, seed in tests:
             if test_config != config or not ok:
                 continue
-            _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, []),
+            plusargs = listed_plusargs(runner, name, config, seed)
+            _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, plusargs),
                                                                  clean_args, SlotFree())
             log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
             cycles = clean_cycles(log)

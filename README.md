@@ -93,7 +93,27 @@ make lint elab test coverage formal mutants
 
 ## Measured results
 
-RESULTS_TABLE
+Figures from one run of the merged tree on a machine shared with other work. Figures that
+are still missing, and the targets not yet met, are listed under Known issues.
+
+| item | target | result | measured by |
+| --- | --- | --- | --- |
+| test suite | every test passes | 88 of 88 in the whole list, then 65 of 65 on `mixed` after the last tests were added | `make test` |
+| bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
+| test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary (for example 753,664 cycles for a group holding a 16,384-word memory) | `make test` (`test_time`) |
+| diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
+| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,117 repairable by exhaustive search, 3,117 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
+| repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
+| serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
+| line and branch coverage | 90% each | 95.4% of lines, 93.0% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| cover points | every point hit | 81 of 90 hit, 9 listed as known misses | `make coverage` |
+| formal | every proof decides | 19 of 19 tasks passed in 199 s, three at a time; two proofs bounded (depth 11 and 30), the others unbounded | `make formal` |
+| mutants | every one of 30 killed, at most two waived | MUTANTS_RESULT | `make mutants` |
+| lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
+| elaboration | no latch, loop or bad net | clean on every build | `make elab` |
+| full-size synthesis | no negative setup slack at 425 MHz, slow corner | not measured, see Known issues | `make synth` |
+| layout build size | under 40,000 cells | 79,666 cells before the arbiter change, so no layout was run | `make synth-pnr` (flat) |
+| layout | routed, no DRC, no negative slack at WC and BC | not run on this RTL | `make pnr` |
 
 ## Synthesis and layout
 
