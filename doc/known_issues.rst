@@ -83,6 +83,15 @@ Checks not yet run or not yet passing
        because instrumented they come to about 370 MB of C++ each, which does not compile
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
+   * - CI time
+     - The aim of 30 minutes is not met. On the machine shared with other builds,
+       ``make test`` took 2,278 s (the two 64-memory builds 26 minutes each, side by side)
+       and ``make mutants`` 2,107 s with four jobs. A whole ``.ci/run`` has not been timed.
+   * - Mutant run of the final tree
+     - The last whole-table run of ``make mutants`` was made before row 16 was pointed at
+       ``serial_stuck_sweep`` (its old test ``serial_march`` has no read after a write on a
+       left shift). Row 16 was then run alone and killed. Rows 6 and 11 are waived as
+       equivalent by reasoning, not by an equivalence proof.
    * - Nine cover points missed
      - ``make coverage`` hits 81 of the 90 cover points. The misses are listed with their
        reasons in ``dv/cover/known_misses.txt``: slots 5 to 7, all slots running and a group

@@ -108,7 +108,7 @@ are still missing, and the targets not yet met, are listed under Known issues.
 | line and branch coverage | 90% each | 95.4% of lines, 93.0% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 81 of 90 hit, 9 listed as known misses | `make coverage` |
 | formal | every proof decides | 19 of 19 tasks passed in 199 s, three at a time; two proofs bounded (depth 11 and 30), the others unbounded | `make formal` |
-| mutants | every one of 30 killed, at most two waived | MUTANTS_RESULT | `make mutants` |
+| mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read); row 16 was killed after it was pointed at the DiagRSMarch stuck-at-1 sweep, in a run of its own | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | not measured, see Known issues | `make synth` |
