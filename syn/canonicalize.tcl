@@ -21,9 +21,12 @@ read_json $after
 hierarchy -check -top $::env(DESIGN_NAME)
 file delete $before $after
 
-# Keep every unit in a hierarchical run so that the statistics give cells per unit
+# Keep every unit and its lane-sized parts in a hierarchical run, so that the statistics
+# give cells per unit and ABC maps one lane at a time instead of all lanes of rl_ora at once
 if {$::env(SYNTH_HIERARCHICAL)} {
-  foreach unit {rl_access rl_seq rl_sched rl_collar rl_ora rl_bira rl_verdict rl_repair} {
+  foreach unit {rl_access rl_seq rl_sched rl_collar rl_ora rl_bira rl_verdict rl_repair
+    rl_ora_lane rl_ora_arb rl_ora_log rl_sched_lane rl_sched_slot rl_sched_admit
+    rl_bira_update rl_bira_pivot rl_regfile rl_cmd_exec} {
     setattr -mod -set keep_hierarchy 1 "$unit\$*"
   }
 }
