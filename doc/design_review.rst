@@ -74,19 +74,22 @@ First review
      - A shared analysis store overflowed when many memories failed.
      - high
      - An 8-cell store per memory.
-     - unit test ``bira`` (64 memories with one stuck column each); no top-level test yet
+     - unit test ``bira`` (64 memories with one stuck column each), ``repair_campaign``
+       (every parallel memory of the 64-memory build fails in each map)
    * - F10
      - The analysis read-modify-write saw stale state for back-to-back events of one
        memory.
      - high
      - Back-to-back events of one memory are forwarded or stalled.
-     - unit test ``bira`` (back-to-back wide fails on adjacent rows); no top-level test yet
+     - unit test ``bira`` (back-to-back wide fails on adjacent rows), ``repair_campaign``
+       (stuck rows give back-to-back failing reads of one memory)
    * - F11
      - The smallest top level was past the place-and-route limit.
      - medium
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
        a reduced build.
-     - ``make synth`` at full size, ``make pnr`` at the reduced size
+     - not yet covered. ``make synth`` at full size and ``make pnr`` at the reduced size
+       have not completed (see Known issues)
    * - F12
      - Conservation was stated in events while one event makes many records.
      - medium
@@ -96,8 +99,8 @@ First review
      - Lane weights changed during a run unbalanced the token pool.
      - medium
      - Configuration is locked and each group's cost is latched at admission.
-     - token assertion of the scheduler checker in every top-level run; the budget proof
-       does not finish yet and no directed top-level test puts costs past the budget
+     - budget proof of ``make formal``, token assertion of the scheduler checker in every
+       top-level run, ``f4_lock``; no directed top-level test puts costs past the budget
    * - F14
      - The test-time rule did not say where a group's time starts and ends.
      - low
@@ -160,6 +163,26 @@ Second review
      - The TAP state, instruction and request flops are reset asynchronously by
        ``trst_n``, and the core discards a request level present when its reset ends.
      - ``s6_tck_stopped``
+   * - S7
+     - The fail arbiter was 144 bits wide whatever the lanes, and the comparator lanes held
+       about 118,000 flops.
+     - medium
+     - The arbiter is sized at the widest parallel lane of the memory table, and each lane
+       stores its failing vectors at its own width. The lanes are still past the planned
+       flop count (see Known issues).
+     - not yet covered. Flops per unit from ``make synth`` at full size are not measured
+   * - S8
+     - The bad-command bound through the TAP, APB and TAP popping the log in the same
+       cycle, and the reset of the error register had no test (a mutant survived).
+     - medium
+     - Directed tests for each case.
+     - ``tap_reject_time``, ``log_pop_same_cycle``, ``error_register``
+   * - S9
+     - A clean ``make test`` took over 40 minutes, most of it in two single-threaded C++
+       compiles of the 64-memory testbench.
+     - medium
+     - The Verilator output is compiled in groups that share the job slots of the tests.
+     - not yet covered. The CI time aim is not met (see Known issues)
 
 Review of the serial location rule
 ----------------------------------

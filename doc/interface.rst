@@ -10,8 +10,7 @@ deduplicating fail log and fail events for the built-in redundancy analysis. Rep
 from an eFuse image, from the analysis, or from both, and are shifted into the collars
 through the soft-repair chain.
 
-This page specifies what is seen at the ports and registers. Unit internals are described
-in the architecture document (Reedling-MBIST architecture).
+This page specifies what is seen at the ports and registers.
 
 Build parameters
 ----------------
@@ -246,7 +245,9 @@ Register map
 ------------
 
 All registers are 32 bits. Offsets are byte addresses. Reserved bits read 0 and are
-ignored on write. RW registers take byte strobes. WO registers read 0. A write needs
+ignored on write. RW registers take byte strobes. WO registers read 0. A WC register is
+cleared whole by any write, whatever its data and strobes. In a RW1C register, a write of
+1 clears the bit, and the byte strobe of that bit must be set. A write needs
 ``pprot[0] = 1``, and a write to a WO register (``CMD``, ``ABORT``, ``CSTAT_POP``,
 ``LOG_POP``) needs all of ``pstrb``. Any access to an
 unmapped offset, a write to an RO register, an unprivileged write, or a command write
@@ -318,7 +319,7 @@ until the last queued or running command has ended (the autostart sequence inclu
      - Any write removes the head of the completion-status FIFO
    * - 0x020
      - ``ERROR``
-     - RW1C
+     - WC
      -
      - 0
      - [7:0] last rejection or error code, [23:8] count of rejections and errors (every
@@ -336,7 +337,8 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RW
      -
      - 0
-     - Enables for ``IRQ_STATUS``; ``irq`` is the OR of enabled status bits
+     - [2:0] enables for ``IRQ_STATUS``. ``irq`` is the OR of the enabled status bits,
+       registered, so it follows them one cycle later
    * - 0x030
      - ``BUDGET``
      - RW
@@ -556,7 +558,9 @@ Validation checks, in this order, and the first failing check gives the code:
 An accepted command gets the next 8-bit sequence number (0 after reset, wrapping) and
 reserves one entry of the 5-entry completion-status FIFO. It runs when every earlier
 command has ended. When it ends, it posts exactly one completion record to that entry and
-sets ``IRQ_STATUS[0]``.
+sets ``IRQ_STATUS[0]``. When the power-on sequence runs, its steps take the numbers 0 to 3
+(0 to 2 without rl_bira), so the first command accepted after that core reset gets 4 (3
+without rl_bira).
 
 ``RUN`` tests the enabled lanes of the groups in the mask. ``FUSE_LOAD`` reads and checks
 the eFuse image. ``REPAIR_APPLY`` shifts repair words into every collar and verifies them.
@@ -1256,6 +1260,8 @@ Meeting points
      - The command posts its own status, and the queue is flushed
    * - A locked register write during a run
      - Rejected with ``LOCKED``, register unchanged
+   * - A write that clears an ``IRQ_STATUS`` bit in the cycle its event sets it
+     - The bit stays set
    * - Two groups that fit the budget only one at a time
      - The lower group number starts first
    * - Fail events of two memories in one cycle

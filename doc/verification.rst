@@ -1,5 +1,68 @@
+Verification
+============
+
+The block is checked by a module-based SystemVerilog testbench against a transaction-level
+reference model, by two unit testbenches, by SymbiYosys proofs at small sizes, by line,
+branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and the
+tests are written from the specification. Expected records, flags, verdicts and cycle counts
+come from the model, never from the design.
+
+Testbench
+---------
+
+The testbench top (``dv/tb``) instantiates ``rl_top`` with behavioural SRAMs and drives it
+through an APB4 bus-functional model, a TAP bus-functional model, an eFuse model and a
+record-stream sink that can stall or take records at random. The SRAMs take injected faults of 15 kinds:
+stuck-at, transition, two address-decoder faults, incorrect read, read-destructive,
+deceptive read-destructive, state, incorrect-read, read-destructive and deceptive
+read-destructive coupling, read and write disturb coupling, retention and intermittent
+faults that fire with a set probability. Every test is self-checking and prints its
+progress and a pass or fail line. The bound checkers of ``rtl/checkers`` are compiled into
+every build, so their assertions run in every test.
+
+Each test of ``dv/tests/test_list.txt`` names a configuration and a seed. A configuration is
+one Verilator build of the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Configuration
+     - Content
+   * - ``mixed``
+     - 9 memories in 5 groups, 3 of them serial, depths 4 to 512, widths 8 to 144,
+       column-mux factors 1 to 8
+   * - ``corner``
+     - 4 memories, a 4-word memory grouped with a 16K-word one, and column-mux factors 4
+       and 16 in one group
+   * - ``many``
+     - 64 small memories in 8 groups, group 7 serial
+   * - ``default``
+     - The default build table of 64 memories
+   * - ``nobira``, ``noserial``, ``notap``
+     - ``mixed`` built without rl_bira, the serial collar or the TAP
+   * - ``netlist``
+     - The 3 memories of the layout wrapper, for the netlist test
+   * - ``unit_bira``
+     - Unit testbench of ``rl_bira`` with 64 memories, random fail maps checked against an
+       exhaustive search
+   * - ``unit_log64``, ``unit_log4``
+     - Unit testbench of the fail log at 64 and 4 entries
+
+``make test`` builds the configurations that the list names and runs the whole list. You can
+run a single test with ``python3 dv/run/run_tests.py --config mixed --filter NAME``. A test
+that fails on purpose, because it shows an open issue, is listed in
+``dv/tests/known_failures.txt`` with its reason.
+
+What was run
+------------
+
+The figures of the last run of each check are given in the README, under Measured results,
+with the make target that measured them. Checks that were not run, or did not pass, are
+listed with their reasons in the known issues.
+
 Formal proofs
-=============
+-------------
 
 The invariants that simulation misses most easily are proved with SymbiYosys on small
 instances of the units. Each proof drives a unit through its own ports from a harness in
@@ -9,7 +72,7 @@ registered state. The same properties are written as concurrent assertions in th
 checkers (``rtl/checkers``), which run in every Verilator test of ``make test``.
 
 Running the proofs
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs every task of every ``formal/*.sby`` file, up to four at a time (set
 ``FORMAL_JOBS`` to change this), each under a limit of 300 s (``FORMAL_TIMEOUT``). It prints
@@ -24,7 +87,7 @@ given in the table below. Cover tasks show that the harness reaches the cases th
 proofs are about, and they fail if a cover statement is not reached within their depth.
 
 Proofs and depths
------------------
+~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +169,7 @@ The lane queue proof runs with retest off, so the retest holders and the retest 
 store of the lane are covered by simulation only.
 
 Assertions in simulation
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
