@@ -51,61 +51,75 @@ package rl_bira_pkg;
     return enabled ? SPARE_ACTIVE : SPARE_FREE;
   endfunction
 
-  // Start a memory from the spares active in its collar and its defective flags
-  function automatic bira_state_t preload_state(repair_t in_use, spare_flags_t flags);
-    bira_state_t state;
+  localparam int SPARE_LINES = (SPARE_ROWS > SPARE_COLS) ? SPARE_ROWS : SPARE_COLS;
+  localparam int LINE_W = (ADDR_W > PHYS_COL_W) ? ADDR_W : PHYS_COL_W;
+
+  // Spare lines of one kind
+  typedef struct packed {
+    logic                               unrepairable;
+    spare_state_e [SPARE_LINES-1:0]     state;
+    logic [SPARE_LINES-1:0][LINE_W-1:0] line;
+  } spare_lines_t;
+
+  // Move the lines of flagged spares still in the collar
+  function automatic spare_lines_t move_flagged_lines(spare_lines_t lines, int count);
     logic served;
     logic placed;
-    state = '0;
-    state.spare_row[0].state = start_state_of(in_use.row0_en, flags.row0);
-    state.spare_row[0].row = in_use.row0;
-    state.spare_row[1].state = start_state_of(in_use.row1_en, flags.row1);
-    state.spare_row[1].row = in_use.row1;
-    state.spare_col[0].state = start_state_of(in_use.col0_en, flags.col0);
-    state.spare_col[0].column = in_use.col0;
-    state.spare_col[1].state = start_state_of(in_use.col1_en, flags.col1);
-    state.spare_col[1].column = in_use.col1;
-
-    // Move the lines of flagged spares still in the collar
-    for (int spare = 0; spare < SPARE_ROWS; spare++) begin
-      if (state.spare_row[spare].state == SPARE_BAD) begin
+    for (int spare = 0; spare < SPARE_LINES; spare++) begin
+      if ((spare < count) && (lines.state[spare] == SPARE_BAD)) begin
         served = 1'b0;
         placed = 1'b0;
-        for (int other = 0; other < SPARE_ROWS; other++) begin
-          served = served || ((state.spare_row[other].state == SPARE_ACTIVE) &&
-                              (state.spare_row[other].row == state.spare_row[spare].row));
+        for (int other = 0; other < SPARE_LINES; other++) begin
+          served = served || ((other < count) && (lines.state[other] == SPARE_ACTIVE) &&
+                              (lines.line[other] == lines.line[spare]));
         end
-        for (int other = 0; other < SPARE_ROWS; other++) begin
-          if (!served && !placed && (state.spare_row[other].state == SPARE_FREE)) begin
-            state.spare_row[other].state = SPARE_NEW;
-            state.spare_row[other].row = state.spare_row[spare].row;
+        for (int other = 0; other < SPARE_LINES; other++) begin
+          if (!served && !placed && (other < count) && (lines.state[other] == SPARE_FREE)) begin
+            lines.state[other] = SPARE_NEW;
+            lines.line[other] = lines.line[spare];
             placed = 1'b1;
           end
         end
         if (!served && !placed) begin
-          state.unrepairable = 1'b1;
+          lines.unrepairable = 1'b1;
         end
       end
     end
+    return lines;
+  endfunction
+
+  // Start a memory from the spares active in its collar and its defective flags
+  function automatic bira_state_t preload_state(repair_t in_use, spare_flags_t flags);
+    bira_state_t  state;
+    spare_lines_t rows;
+    spare_lines_t columns;
+
+    // Take the spares in the collar
+    rows = '0;
+    rows.state[0] = start_state_of(in_use.row0_en, flags.row0);
+    rows.line[0] = LINE_W'(in_use.row0);
+    rows.state[1] = start_state_of(in_use.row1_en, flags.row1);
+    rows.line[1] = LINE_W'(in_use.row1);
+    columns = '0;
+    columns.state[0] = start_state_of(in_use.col0_en, flags.col0);
+    columns.line[0] = LINE_W'(in_use.col0);
+    columns.state[1] = start_state_of(in_use.col1_en, flags.col1);
+    columns.line[1] = LINE_W'(in_use.col1);
+
+    // Move flagged lines per kind
+    rows = move_flagged_lines(rows, SPARE_ROWS);
+    columns = move_flagged_lines(columns, SPARE_COLS);
+
+    // Fill the analysis state
+    state = '0;
+    state.unrepairable = rows.unrepairable || columns.unrepairable;
+    for (int spare = 0; spare < SPARE_ROWS; spare++) begin
+      state.spare_row[spare].state = rows.state[spare];
+      state.spare_row[spare].row   = rows.line[spare][ADDR_W-1:0];
+    end
     for (int spare = 0; spare < SPARE_COLS; spare++) begin
-      if (state.spare_col[spare].state == SPARE_BAD) begin
-        served = 1'b0;
-        placed = 1'b0;
-        for (int other = 0; other < SPARE_COLS; other++) begin
-          served = served || ((state.spare_col[other].state == SPARE_ACTIVE) &&
-                              (state.spare_col[other].column == state.spare_col[spare].column));
-        end
-        for (int other = 0; other < SPARE_COLS; other++) begin
-          if (!served && !placed && (state.spare_col[other].state == SPARE_FREE)) begin
-            state.spare_col[other].state = SPARE_NEW;
-            state.spare_col[other].column = state.spare_col[spare].column;
-            placed = 1'b1;
-          end
-        end
-        if (!served && !placed) begin
-          state.unrepairable = 1'b1;
-        end
-      end
+      state.spare_col[spare].state  = columns.state[spare];
+      state.spare_col[spare].column = columns.line[spare][PHYS_COL_W-1:0];
     end
     return state;
   endfunction
