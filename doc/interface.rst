@@ -250,10 +250,11 @@ cleared whole by any write, whatever its data and strobes. In a RW1C register, a
 1 clears the bit, and the byte strobe of that bit must be set. A write needs
 ``pprot[0] = 1``, and a write to a WO register (``CMD``, ``ABORT``, ``CSTAT_POP``,
 ``LOG_POP``) needs all of ``pstrb``. Any access to an
-unmapped offset, a write to an RO register, an unprivileged write, or a command write
-without all strobes completes with ``pslverr`` and changes nothing. A write to a locked
-register completes with ``pslverr``, changes nothing and records ``LOCKED`` in the error
-register. The "Lock" column marks the registers locked from the acceptance of a command
+unmapped offset, a write to an RO register, an unprivileged write, or a write to a WO
+register without all strobes completes with ``pslverr``, records ``BAD_ADDRESS`` in the
+error register and changes nothing else. A write to a locked register completes with
+``pslverr``, records ``LOCKED`` in the error register and changes nothing else. An
+unprivileged write to a locked register is reported as ``BAD_ADDRESS``. The "Lock" column marks the registers locked from the acceptance of a command
 until the last queued or running command has ended (the autostart sequence included).
 
 .. list-table::
