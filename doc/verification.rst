@@ -51,8 +51,8 @@ one Verilator build of the testbench.
 
 ``make test`` builds the configurations that the list names and runs the whole list. You can
 run a single test with ``python3 dv/run/run_tests.py --config mixed --filter NAME``. A test
-that fails on purpose, because it shows an open issue, is listed in
-``dv/tests/known_failures.txt`` with its reason.
+that fails because of an open issue stays in the list and is named with its reason in
+``dv/tests/known_failures.txt``.
 
 What was run
 ------------
