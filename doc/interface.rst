@@ -1011,6 +1011,11 @@ with ``rec_valid`` and leaves when ``rec_ready`` is high in the same cycle. ``re
 stays stable while ``rec_valid`` is high and ``rec_ready`` is low. Pops through the
 register window do nothing then.
 
+The stream has one output register. The record waiting on ``rec_data`` has already left
+the log: ``LOG_COUNT`` does not count it, a new record of its key starts a new entry, and it
+is still offered after ``CTRL[0]`` is cleared. With ``rec_ready`` held low, the log and the
+stream together therefore keep ``FIFO_DEPTH`` + 1 records before records are dropped.
+
 With ``CTRL[0]`` clear, ``rec_valid`` stays low and each source pops through its own
 holding register. A write to ``LOG_POP`` moves the head into the holding register of the
 source that wrote (APB or TAP) and sets its ``LOG_VALID``, or clears ``LOG_VALID`` when the
