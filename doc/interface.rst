@@ -1058,6 +1058,12 @@ active spare column, the spare row is taken as defective. A read with three or m
 failing bits takes a spare row and never marks an active spare column defective. More than
 eight uncovered failing cells make the memory unrepairable.
 
+The must-repair rule counts only failing cells that no allocated spare covers, and it is
+applied to each failing read before that read's cells are counted against the eight-cell
+store. With r spare rows and c spare columns left, the cells that can stay uncovered are
+then at most 2rc, which is 8 with two of each, so the store limit never makes a memory
+unrepairable that the spares could still repair.
+
 Defective spares
 ~~~~~~~~~~~~~~~~
 
