@@ -24,6 +24,7 @@ CONFIGS = {
     "nobira": ["CFG_MIXED", "RL_NO_BIRA"],
     "noserial": ["CFG_MIXED", "RL_NO_SERIAL"],
     "notap": ["CFG_MIXED", "RL_NO_TAP"],
+    "slots": ["CFG_SLOTS"],
 }
 
 # Number of C++ compile groups per configuration. The 64-memory builds produce about 70 MB

@@ -55,6 +55,26 @@ package tb_cfg_pkg;
     endcase
   endfunction
 
+`elsif CFG_SLOTS
+  localparam string CFG_NAME = "slots";
+  localparam int NUM_MEM = 10;
+
+  // Ten groups of one memory each, group 5 serial, group 8 of weight 2
+  function automatic mem_cfg_t table_entry(int index);
+    case (index)
+      0: return make_mem(16, 8, 1, 1'b0, 1, 0);
+      1: return make_mem(32, 16, 2, 1'b0, 1, 1);
+      2: return make_mem(64, 9, 0, 1'b0, 1, 2);
+      3: return make_mem(128, 36, 3, 1'b0, 1, 3);
+      4: return make_mem(256, 4, 4, 1'b0, 1, 4);
+      5: return make_mem(8, 12, 0, 1'b1, 1, 5);
+      6: return make_mem(512, 18, 2, 1'b0, 1, 6);
+      7: return make_mem(4, 144, 0, 1'b0, 1, 7);
+      8: return make_mem(32, 24, 1, 1'b0, 2, 8);
+      default: return make_mem(16, 40, 0, 1'b0, 1, 9);
+    endcase
+  endfunction
+
 `elsif CFG_DEFAULT
   localparam string CFG_NAME = "default";
   localparam int NUM_MEM = DEFAULT_NUM_MEM;
