@@ -45,6 +45,12 @@ Design
      - The reference model's exhaustive search does not make a memory unrepairable when it
        has more than eight failing cells that no spare covers, as the redundancy analysis
        does. A fail map of that kind would show as a mismatch of the repair campaign.
+   * - Fail log one record over its size on a stalled stream
+     - With the record stream enabled and ``rec_ready`` held low, the log keeps
+       FIFO_DEPTH + 1 records while ``LOG_COUNT`` reads FIFO_DEPTH, so a record that the
+       specification drops is kept and ``DROP_COUNT`` is one lower. No observation is lost
+       (the conservation total holds). With the stream off the log keeps exactly
+       FIFO_DEPTH records. The test ``log_hold_timeout_stream`` fails on this.
 
 Checks not yet run or not yet passing
 -------------------------------------
@@ -92,13 +98,13 @@ Checks not yet run or not yet passing
        ``serial_stuck_sweep`` (its old test ``serial_march`` has no read after a write on a
        left shift). Row 16 was then run alone and killed. Rows 6 and 11 are waived as
        equivalent by reasoning, not by an equivalence proof.
-   * - Nine cover points missed
-     - ``make coverage`` hits 81 of the 90 cover points. The misses are listed with their
-       reasons in ``dv/cover/known_misses.txt``: slots 5 to 7, all slots running and a group
-       waiting for tokens (these happen only in the 64-memory builds, which carry no
-       coverage), the intermittent retest class, a saturated repeat count, and the hold and
-       hold timeout of the fail log (no coverage-build test reaches them). They need tests
-       on a coverage build.
+   * - Cover points of the ``slots`` configuration
+     - The nine cover points that the earlier coverage builds missed (slots 5 to 7, all
+       slots running, a group waiting for tokens, the intermittent retest class, a
+       saturated repeat count, and the hold and hold timeout of the fail log) are hit by
+       the tests of the ``slots`` testbench configuration, read from the coverage data of
+       those tests alone. A whole ``make coverage`` run has not been made since they were
+       added.
    * - ``make synth`` at full size
      - Not measured. The first full-size run was stopped by the out-of-memory killer after
        53 minutes while other builds shared the machine. The second, with the unit hierarchy
