@@ -9,6 +9,7 @@ function automatic bit slot_log_test(input string name);
     "log_hold_release": return 1'b1;
     "log_hold_timeout": return 1'b1;
     "log_hold_timeout_stream": return 1'b1;
+    "log_hold_space": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -639,6 +640,60 @@ task automatic test_log_hold_timeout(input bit stream);
   end
 endtask
 
+// After the hold times out, pops make space, and the reads that fail later fill it again
+task automatic test_log_hold_space();
+  completion_t entry;
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  longint unsigned limit;
+  int memory;
+  int log_depth;
+  int popped;
+  bit later;
+  hold_setup(memory, log_depth);
+  if (memory < 0) return;
+  reg_write(REG_HOLD_TIMEOUT, 32'($urandom_range(40, 200)));
+  hold_start(memory, log_depth, 1'b0);
+
+  // Wait for the first drop after the timeout
+  limit = cycle + 20000;
+  do begin
+    reg_read(REG_DROP_COUNT, value);
+  end while (value == 0 && cycle < limit);
+  check(value != 0, "log_hold_space: nothing dropped after the hold timeout");
+
+  // Pop a few records to make space
+  popped = $urandom_range(4, 16);
+  note($sformatf("log_hold_space: %0d dropped, popping %0d records", value, popped));
+  for (int k = 0; k < popped; k++) begin
+    reg_write(REG_LOG_POP, 32'h1);
+    reg_read(REG_LOG_VALID, value);
+    check(value[0], "log_hold_space: LOG_VALID clear with a full log");
+    reg_read(REG_LOG_LO, low);
+    reg_read(REG_LOG_HI, high);
+    model_records.push_back({high, low});
+  end
+
+  // Finish the run and read the rest
+  wait_completion(int'(model_run_bound(model_enabled_groups(), 0)) + 65536, entry);
+  check(entry.valid && entry.status == int'(ST_OK), $sformatf(
+        "log_hold_space: RUN ended with %s", status_name(entry.status)));
+  model_pop_log(model_records);
+  reg_read(REG_DROP_COUNT, value);
+  model_dropped = 64'(value);
+  for (int m = 0; m < NUM_MEM; m++) model_verdicts[m] = int'(mem_verdict[m]);
+  model_check("log_hold_space");
+
+  // The freed entries hold records of later elements
+  later = 1'b0;
+  foreach (model_records[i]) if (model_records[i][32:28] > 5'd1) later = 1'b1;
+  check(later, "log_hold_space: no record of a later element was logged after the pops");
+  check(model_records.size() == log_depth + popped, $sformatf(
+        "log_hold_space: %0d records logged, expected %0d", model_records.size(), log_depth + popped
+        ));
+endtask
+
 initial begin : run_admit_budget_eight
   wait (dispatch_ready);
   if (test_name == "admit_budget_eight") begin
@@ -691,6 +746,14 @@ initial begin : run_log_hold_timeout_stream
   wait (dispatch_ready);
   if (test_name == "log_hold_timeout_stream") begin
     test_log_hold_timeout(1'b1);
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_log_hold_space
+  wait (dispatch_ready);
+  if (test_name == "log_hold_space") begin
+    test_log_hold_space();
     dispatch_done = 1'b1;
   end
 end
