@@ -45,12 +45,6 @@ Design
      - The reference model's exhaustive search does not make a memory unrepairable when it
        has more than eight failing cells that no spare covers, as the redundancy analysis
        does. A fail map of that kind would show as a mismatch of the repair campaign.
-   * - Fail log one record over its size on a stalled stream
-     - With the record stream enabled and ``rec_ready`` held low, the log keeps
-       FIFO_DEPTH + 1 records while ``LOG_COUNT`` reads FIFO_DEPTH, so a record that the
-       specification drops is kept and ``DROP_COUNT`` is one lower. No observation is lost
-       (the conservation total holds). With the stream off the log keeps exactly
-       FIFO_DEPTH records. The test ``log_hold_timeout_stream`` fails on this.
 
 Checks not yet run or not yet passing
 -------------------------------------

@@ -569,6 +569,7 @@ task automatic test_log_hold_timeout(input bit stream);
   int log_depth;
   int timeout;
   bit distinct;
+  int kept;
   tag = stream ? "log_hold_timeout_stream" : "log_hold_timeout";
   hold_setup(memory, log_depth);
   if (memory < 0) return;
@@ -576,6 +577,9 @@ task automatic test_log_hold_timeout(input bit stream);
   reg_write(REG_HOLD_TIMEOUT, 32'(timeout));
   access_gap_start(memory);
   hold_start(memory, log_depth, stream);
+
+  // The record waiting on a stalled stream has left the log, so one more is kept
+  kept = log_depth + int'(stream);
   wait_completion(int'(model_run_bound(model_enabled_groups(), 0)) + timeout, entry);
   access_gap_enable = 1'b0;
   check(entry.valid && entry.status == int'(ST_OK), $sformatf(
@@ -601,10 +605,8 @@ task automatic test_log_hold_timeout(input bit stream);
   reg_read(REG_DROP_COUNT, value);
   dropped = 64'(value);
   check(distinct, $sformatf("%s: the model merges records", tag));
-  check(
-      dropped == model_ref.observations - longint'(log_depth), $sformatf(
-      "%s: DROP_COUNT %0d, expected %0d", tag, dropped, model_ref.observations - longint'(log_depth)
-      ));
+  check(dropped == model_ref.observations - longint'(kept), $sformatf(
+        "%s: DROP_COUNT %0d, expected %0d", tag, dropped, model_ref.observations - longint'(kept)));
 
   // Read the log and compare
   if (stream) begin
@@ -617,8 +619,8 @@ task automatic test_log_hold_timeout(input bit stream);
   model_dropped = dropped;
   for (int m = 0; m < NUM_MEM; m++) model_verdicts[m] = int'(mem_verdict[m]);
   model_check(tag);
-  check(model_records.size() == log_depth, $sformatf(
-        "%s: %0d records read from a log of %0d entries", tag, model_records.size(), log_depth));
+  check(model_records.size() == kept, $sformatf(
+        "%s: %0d records read, expected %0d", tag, model_records.size(), kept));
 
   // Records of one read arrive in ascending bit order and nothing leaves, so each read
   // keeps its lowest failing bits
