@@ -76,8 +76,9 @@ Checks not yet run or not yet passing
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The other proofs are unbounded.
    * - Lane queue proof with retest on
-     - The lane queue proof runs with retest off. The retest holders and the retest result
-       store are checked by the bound checker in simulation only.
+     - The retest proof covers one parallel lane of width 2 with a retest count of 1 or 2.
+       Serial lanes, wider lanes and retest counts of 3 to 7 are checked by the bound
+       checker in simulation only.
    * - Coverage of the 64-memory builds
      - The ``many`` and ``default`` testbench builds run without coverage instrumentation,
        because instrumented they come to about 370 MB of C++ each, which does not compile

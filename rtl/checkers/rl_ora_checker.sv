@@ -9,15 +9,16 @@ module rl_ora_checker
     input logic rst_n,
 
     // Compare path
-    input collar_req_t [NUM_MEM-1:0]            request,
-    input logic        [NUM_MEM-1:0]            result_valid,
-    input logic        [NUM_MEM-1:0]            result_fail,
-    input logic        [NUM_MEM-1:0]            lane_idle,
-    input logic        [NUM_MEM-1:0][BIT_W-1:0] compare_fail_count,
-    input logic        [NUM_MEM-1:0]            queue_push,
-    input logic        [NUM_MEM-1:0]            queue_full,
-    input logic        [NUM_MEM-1:0]            result_push,
-    input logic        [NUM_MEM-1:0]            result_full,
+    input collar_req_t [ NUM_MEM-1:0]            request,
+    input logic        [ NUM_MEM-1:0]            result_valid,
+    input logic        [ NUM_MEM-1:0]            result_fail,
+    input logic        [ NUM_MEM-1:0]            lane_idle,
+    input logic        [ NUM_MEM-1:0][BIT_W-1:0] compare_fail_count,
+    input logic        [ NUM_MEM-1:0]            queue_push,
+    input logic        [ NUM_MEM-1:0]            queue_full,
+    input logic        [ NUM_MEM-1:0]            result_push,
+    input logic        [ NUM_MEM-1:0]            result_full,
+    input logic        [RETEST_W-1:0]            retest,
 
     // Events
     input logic        event_valid,
@@ -36,8 +37,15 @@ module rl_ora_checker
   localparam int SETTLE = 4;
   localparam int AGE_W = $clog2(COLLAR_LAT + 2);
   localparam int QUIET_W = $clog2(SETTLE + 1);
+  localparam int HELD_W = 8;
 
   logic [COLLAR_LAT:0][NUM_MEM-1:0] read_pipe;
+  logic [COLLAR_LAT:0][NUM_MEM-1:0] retest_pipe;
+  logic [NUM_MEM-1:0] plain_fail;
+  logic [NUM_MEM-1:0] retest_result;
+  logic [NUM_MEM-1:0] last_retest;
+  logic [NUM_MEM-1:0][HELD_W-1:0] held_reads;
+  logic [NUM_MEM-1:0][RETEST_W-1:0] retests_seen;
   logic [AGE_W-1:0] age;
   logic [TOTAL_W-1:0] compared_total;
   logic [TOTAL_W-1:0] offered_total;
@@ -49,13 +57,16 @@ module rl_ora_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pipe <= '0;
+      retest_pipe <= '0;
       age <= '0;
     end else begin
       for (int mem = 0; mem < NUM_MEM; mem++) begin
-        read_pipe[0][mem] <= request[mem].access && !request[mem].write;
+        read_pipe[0][mem]   <= request[mem].access && !request[mem].write;
+        retest_pipe[0][mem] <= request[mem].access && !request[mem].write && request[mem].retest;
       end
       for (int stage = 1; stage <= COLLAR_LAT; stage++) begin
-        read_pipe[stage] <= read_pipe[stage-1];
+        read_pipe[stage]   <= read_pipe[stage-1];
+        retest_pipe[stage] <= retest_pipe[stage-1];
       end
       if (age != AGE_W'(COLLAR_LAT + 1)) begin
         age <= age + 1'b1;
@@ -92,6 +103,34 @@ module rl_ora_checker
     end
   end
 
+  // Split the results into reads and retests
+  always_comb begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      plain_fail[mem] = result_valid[mem] && result_fail[mem] && !retest_pipe[COLLAR_LAT][mem];
+      retest_result[mem] = result_valid[mem] && retest_pipe[COLLAR_LAT][mem];
+      last_retest[mem] = retest_result[mem] && (retests_seen[mem] + 1'b1 == retest);
+    end
+  end
+
+  // Count failing reads not yet in the lane queue, and retests since the last read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_reads   <= '0;
+      retests_seen <= '0;
+    end else begin
+      for (int mem = 0; mem < NUM_MEM; mem++) begin
+        held_reads[mem] <= held_reads[mem] + HELD_W'(plain_fail[mem]) - HELD_W'(queue_push[mem]);
+        if (lane_idle[mem] || (result_valid[mem] && !retest_pipe[COLLAR_LAT][mem])) begin
+          retests_seen[mem] <= '0;
+        end else if (last_retest[mem]) begin
+          retests_seen[mem] <= '0;
+        end else if (retest_result[mem]) begin
+          retests_seen[mem] <= retests_seen[mem] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Result exactly CMP_LAT cycles after the slot op
   for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +145,21 @@ module rl_ora_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) result_push[mem] |-> !result_full[mem])
     else $error("lane %0d: retest result store overflow", mem);
+
+    // Every failing read enters the lane queue once, after its retests
+    assert property (@(posedge clk) disable iff (!rst_n) held_reads[mem] <= HELD_W'(2))
+    else $error("lane %0d: %0d failing reads held, or a read pushed twice", mem, held_reads[mem]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) lane_idle[mem] |-> held_reads[mem] == '0)
+    else $error("lane %0d: idle with %0d failing reads not queued", mem, held_reads[mem]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_retest[mem] |-> queue_push[mem] && result_push[mem])
+    else $error("lane %0d: read not queued at its last retest", mem);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retest_result[mem] && !last_retest[mem] |-> !queue_push[mem])
+    else $error("lane %0d: read queued before its last retest", mem);
   end
 
   // Event handshake
@@ -159,6 +213,7 @@ bind rl_ora rl_ora_checker #(
     .queue_full(queue_full),
     .result_push(result_push),
     .result_full(result_full),
+    .retest(result.retest),
     .event_valid(events.valid),
     .event_ready(events.ready),
     .event_data(events.event_data),
