@@ -19,6 +19,7 @@ int unsigned bad_command_worst = 0;
 `include "tb_gap_tests.svh"
 `include "tb_control_tests.svh"
 `include "tb_repair_tests.svh"
+`include "tb_model2_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
@@ -470,7 +471,8 @@ end
 initial begin : run_unknown
   wait (dispatch_ready);
   if (!directed_test(test_name) && !model_test(test_name) && !cover_test(test_name) &&
-      !gap_test(test_name) && !control_test(test_name) && !repair_test(test_name)) begin
+      !gap_test(test_name) && !control_test(test_name) && !repair_test(test_name) &&
+      !model2_test(test_name)) begin
     check(1'b0, $sformatf("unknown test %s", test_name));
     dispatch_done = 1'b1;
   end
