@@ -41,10 +41,13 @@ Design
        ``rl_bira`` 19.0%. The size after the arbiter change has not been measured. Smaller
        build parameters alone cannot bring the build under the line, and a unit-by-unit
        layout was not set up.
-   * - The model does not apply the eight-cell store limit
-     - The reference model's exhaustive search does not make a memory unrepairable when it
-       has more than eight failing cells that no spare covers, as the redundancy analysis
-       does. A fail map of that kind would show as a mismatch of the repair campaign.
+   * - The model has no eight-cell store limit
+     - The reference model searches every spare assignment over all failing cells and has no
+       store limit. This gives the verdict of the redundancy analysis by reasoning, not by a
+       proof. Must-repair takes a line before its cell is stored, so a stored row or column
+       holds at most two cells, and the spares left cover at most eight stored cells. A
+       ninth uncovered cell therefore means that no cover exists. ``store_limit_boundary``
+       and ``store_limit_random`` compare the verdicts at the limit with the model.
 
 Checks not yet run or not yet passing
 -------------------------------------

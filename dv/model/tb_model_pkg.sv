@@ -419,6 +419,13 @@ package tb_model_pkg;
     columns_free -= moved_columns.size();
     if (rows_free < 0 || columns_free < 0) return 1'b0;
 
+    // The search has no eight-cell store limit and needs none. The analysis takes a spare row
+    // as soon as a row has more uncovered failing columns than spare columns left, and a spare
+    // column likewise, before it stores the new cell. A stored row therefore holds at most two
+    // cells and a stored column at most two, so the spares left cover at most 2 x 2 + 2 x 2 = 8
+    // stored cells. A ninth uncovered cell means that no cover exists, and the search below
+    // finds the same verdict.
+
     // Try every choice of up to rows_free rows
     foreach (left_row[i]) begin
       if (!holds(candidate_rows, left_row[i])) candidate_rows.push_back(left_row[i]);

@@ -117,6 +117,11 @@ function automatic void store_add(ref store_cell_t cells[$], input int row, inpu
   cells.push_back(stuck);
 endfunction
 
+function automatic bit store_holds(input store_cell_t cells[$], input int row, input int column);
+  foreach (cells[i]) if (cells[i].row == row && cells[i].column == column) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Eight cells in the 2 x 2 row and 2 x 2 column pattern. With paired words, the two cells of
 // each row share one word, so they reach the analysis as one two-bit read. A value of -1
 // draws each cell's value at random.
@@ -276,33 +281,52 @@ function automatic bit store_case_cells(input int number, input store_shape_t sh
   endcase
 endfunction
 
-// Random map near the limit: up to two rows and two columns of one to three cells, and up to
-// four single cells, with random values
+// Random map near the limit. Half of the maps are the eight-cell pattern with up to two more
+// cells on its lines or apart. The others have up to two rows and two columns of one to three
+// cells and up to four single cells. Every value is random.
 function automatic void store_random_cells(input store_shape_t shape, ref store_cell_t cells[$]);
-  int used_rows[$];
-  int used_columns[$];
+  store_pattern_t pattern;
   int row;
   int column;
   cells.delete();
+  if ($urandom_range(1) == 1) begin
+    store_pattern(shape, cells, pattern, -1, 1'($urandom));
+    for (int k = $urandom_range(2); k > 0; k--) begin
+      case ($urandom_range(
+          2
+      ))
+        0: row = pattern.pair_row[$urandom_range(1)];
+        default: row = store_draw_row(shape, pattern.used_rows);
+      endcase
+      case ($urandom_range(
+          2
+      ))
+        0: column = pattern.pair_column[$urandom_range(1)];
+        default: column = store_draw_column(shape, pattern.used_columns);
+      endcase
+      if (!store_holds(cells, row, column)) store_add(cells, row, column, 1'($urandom));
+    end
+    return;
+  end
   for (int r = $urandom_range(2); r > 0; r--) begin
-    row = store_draw_row(shape, used_rows);
+    row = store_draw_row(shape, pattern.used_rows);
     for (int k = 1 + $urandom_range(2); k > 0; k--) begin
-      store_add(cells, row, store_draw_column(shape, used_columns), 1'($urandom));
+      store_add(cells, row, store_draw_column(shape, pattern.used_columns), 1'($urandom));
     end
   end
   for (int c = $urandom_range(2); c > 0; c--) begin
-    column = store_draw_column(shape, used_columns);
+    column = store_draw_column(shape, pattern.used_columns);
     for (int k = 1 + $urandom_range(2); k > 0; k--) begin
-      store_add(cells, store_draw_row(shape, used_rows), column, 1'($urandom));
+      store_add(cells, store_draw_row(shape, pattern.used_rows), column, 1'($urandom));
     end
   end
   for (int k = $urandom_range(4); k > 0; k--) begin
-    store_add(cells, store_draw_row(shape, used_rows), store_draw_column(shape, used_columns),
-              1'($urandom));
+    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
+              shape, pattern.used_columns), 1'($urandom));
   end
   if (cells.size() == 0) begin
-    store_add(cells, store_draw_row(shape, used_rows), store_draw_column(shape, used_columns),
-              1'($urandom));
+    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
+              shape, pattern.used_columns), 1'($urandom));
   end
 endfunction
 
@@ -337,29 +361,39 @@ endfunction
 // Run one set of maps, compare with the model, then apply the merged repairs and run again:
 // every memory called repairable must pass
 task automatic store_run_maps(input int memories[$], input store_cell_t maps[int][$],
-                              input int program_select, input string tag);
+                              input int program_select, input string tag, output int verdicts[int]);
   bit any_repairable;
+  verdicts.delete();
   tb_fault_pkg::fault_clear();
   foreach (memories[i]) store_inject(memories[i], maps[memories[i]]);
   model_run(model_enabled_groups(), program_select, 0, 1'b1, READOUT_STREAM);
   model_check(tag);
   check(model_dropped == 0, $sformatf("%s: %0d observations dropped", tag, model_dropped));
-
-  // Check the repaired memories in a second run
   any_repairable = 1'b0;
   foreach (memories[i]) begin
-    if (model_ref.verdict[memories[i]] == tb_model_pkg::VERDICT_REPAIRABLE) any_repairable = 1'b1;
+    int m;
+    m = memories[i];
+    verdicts[m] = model_ref.verdict[m];
+    if (verdicts[m] == tb_model_pkg::VERDICT_REPAIRABLE) any_repairable = 1'b1;
+    note($sformatf(
+         "%s: memory %0d, %0d cells, verdict %0d, model %0d",
+         tag,
+         m,
+         maps[m].size(),
+         model_verdicts[m],
+         model_ref.verdict[m]
+         ));
   end
+
+  // Check the repaired memories in a second run
   if (any_repairable) begin
-    int verdict_before[int];
-    foreach (memories[i]) verdict_before[memories[i]] = model_ref.verdict[memories[i]];
     model_command(32'(CMD_REPAIR_APPLY) | 32'h10, "REPAIR_APPLY merge");
     model_run(model_enabled_groups(), program_select, 0, 1'b1, READOUT_STREAM);
     model_check({tag, " after the repair"});
     foreach (memories[i]) begin
       int m;
       m = memories[i];
-      if (verdict_before[m] != tb_model_pkg::VERDICT_REPAIRABLE) continue;
+      if (verdicts[m] != tb_model_pkg::VERDICT_REPAIRABLE) continue;
       check(!mem_fail[m], $sformatf(
             "%s: memory %0d still fails after its repair was applied", tag, m));
     end
@@ -381,6 +415,7 @@ task automatic test_store_limit_boundary();
   for (int number = 0; number < STORE_CASES; number++) begin
     for (int program_select = 1; program_select <= 2; program_select++) begin
       store_cell_t maps[int][$];
+      int verdicts[int];
       string tag;
       maps.delete();
       if (program_select == 2 && !(number inside {0, 2, 7, 12})) continue;
@@ -398,17 +433,7 @@ task automatic test_store_limit_boundary();
               memories[i]
               ));
       end
-      store_run_maps(memories, maps, program_select, tag);
-      foreach (memories[i]) begin
-        note($sformatf(
-             "%s: memory %0d, %0d cells, verdict %0d, model %0d",
-             tag,
-             memories[i],
-             maps[memories[i]].size(),
-             model_verdicts[memories[i]],
-             model_ref.verdict[memories[i]]
-             ));
-      end
+      store_run_maps(memories, maps, program_select, tag, verdicts);
     end
   end
 endtask
@@ -429,6 +454,7 @@ task automatic test_store_limit_random();
   total = 0;
   for (int iteration = 0; total < maps; iteration++) begin
     store_cell_t cells[int][$];
+    int verdicts[int];
     cells.delete();
     foreach (memories[i]) begin
       store_cell_t drawn[$];
@@ -436,10 +462,10 @@ task automatic test_store_limit_random();
       cells[memories[i]] = drawn;
     end
     store_run_maps(memories, cells, tb_model_pkg::PROGRAM_MARCH_C, $sformatf(
-                   "random map %0d", iteration));
+                   "random map %0d", iteration), verdicts);
     foreach (memories[i]) begin
       total++;
-      if (model_ref.verdict[memories[i]] == tb_model_pkg::VERDICT_REPAIRABLE) repairable++;
+      if (verdicts[memories[i]] == tb_model_pkg::VERDICT_REPAIRABLE) repairable++;
     end
     note($sformatf("store limit: %0d maps, %0d repairable by the model", total, repairable));
   end
