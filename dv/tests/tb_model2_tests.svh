@@ -32,7 +32,7 @@ typedef struct {
   int mux;
 } store_shape_t;
 
-localparam int STORE_CASES = 17;
+localparam int STORE_CASES = 18;
 
 function automatic string store_case_name(input int number);
   case (number)
@@ -53,6 +53,7 @@ function automatic string store_case_name(input int number);
     14: return "two column must-repairs, then single cells";
     15: return "two row must-repairs, then single cells";
     16: return "two row must-repairs, then three single cells";
+    17: return "column must-repair back to back with the eighth";
     default: return "unknown";
   endcase
 endfunction
@@ -265,6 +266,27 @@ function automatic bit store_case_cells(input int number, input store_shape_t sh
       end
       return 1'b1;
     end
+    17: begin
+      // Put the column on the last column address, in three adjacent rows, so that fast-row
+      // order reaches its cells last and one after another
+      row = $urandom_range(shape.rows - 3);
+      for (int k = 0; k < 3; k++) pattern.used_rows.push_back(row + k);
+      column = store_draw_column(shape, pattern.used_columns, shape.mux - 1);
+      for (int r = 0; r < 2; r++) begin
+        pattern.pair_row[r] = store_draw_row(shape, pattern.used_rows);
+        for (int k = 0; k < 2; k++) begin
+          store_add(cells, pattern.pair_row[r], store_draw_column(
+                    shape, pattern.used_columns, $urandom_range(shape.mux - 2)), 1'b1);
+        end
+      end
+      pattern.pair_column[1] =
+          store_draw_column(shape, pattern.used_columns, $urandom_range(shape.mux - 2));
+      for (int k = 0; k < 2; k++) begin
+        store_add(cells, store_draw_row(shape, pattern.used_rows), pattern.pair_column[1], 1'b1);
+      end
+      for (int k = 0; k < 3; k++) store_add(cells, row + k, column, 1'b1);
+      return 1'b1;
+    end
     default: begin
       for (int r = 0; r < 2; r++) begin
         row = store_draw_row(shape, pattern.used_rows);
@@ -405,6 +427,7 @@ endtask
 // Directed maps at the eight-cell limit, each drawn afresh on every memory
 task automatic test_store_limit_boundary();
   int memories[$];
+  model_element_t elements[$];
   model_setup();
   store_memories(memories);
   check(memories.size() != 0, "no parallel memory with 12 rows and a column-mux factor of 4");
@@ -412,15 +435,33 @@ task automatic test_store_limit_boundary();
   model_only_lanes(memories);
   note($sformatf("store limit on memories %p", memories));
 
+  // March C- in fast-row order, as microcode
+  elements.push_back(model_element(0, 1, 0, 0, '{3}));
+  elements.push_back(model_element(0, 1, 0, 0, '{1, 4}));
+  elements.push_back(model_element(0, 1, 0, 0, '{2, 3}));
+  elements.push_back(model_element(1, 1, 0, 0, '{1, 4}));
+  elements.push_back(model_element(1, 1, 0, 0, '{2, 3}));
+  elements.push_back(model_element(0, 1, 0, 0, '{1}));
+  model_load_ucode(elements);
+
   for (int number = 0; number < STORE_CASES; number++) begin
-    for (int program_select = 1; program_select <= 2; program_select++) begin
+    for (int variant = 0; variant < 3; variant++) begin
       store_cell_t maps[int][$];
       int verdicts[int];
+      int program_select;
       string tag;
       maps.delete();
-      if (program_select == 2 && !(number inside {0, 2, 7, 12})) continue;
-      tag =
-          $sformatf("case %0d (%s), program %0d", number, store_case_name(number), program_select);
+      if (variant == 1 && !(number inside {0, 2, 7, 12})) continue;
+      if (variant == 2 && !(number inside {0, 2, 3, 7, 12, 17})) continue;
+      program_select = variant == 2 ? tb_model_pkg::PROGRAM_UCODE : variant + 1;
+      tag = $sformatf(
+          "case %0d (%s), %s",
+          number,
+          store_case_name(
+              number
+          ),
+          variant == 0 ? "March C-" : (variant == 1 ? "DiagRSMarch" : "fast-row March C-")
+      );
       note(tag);
       foreach (memories[i]) begin
         store_cell_t cells[$];
