@@ -449,19 +449,18 @@ task automatic test_store_limit_boundary();
       store_cell_t maps[int][$];
       int verdicts[int];
       int program_select;
+      string program_name;
       string tag;
       maps.delete();
       if (variant == 1 && !(number inside {0, 2, 7, 12})) continue;
       if (variant == 2 && !(number inside {0, 2, 3, 7, 12, 17})) continue;
       program_select = variant == 2 ? tb_model_pkg::PROGRAM_UCODE : variant + 1;
-      tag = $sformatf(
-          "case %0d (%s), %s",
-          number,
-          store_case_name(
-              number
-          ),
-          variant == 0 ? "March C-" : (variant == 1 ? "DiagRSMarch" : "fast-row March C-")
-      );
+      case (variant)
+        0: program_name = "March C-";
+        1: program_name = "DiagRSMarch";
+        default: program_name = "fast-row March C-";
+      endcase
+      tag = $sformatf("case %0d (%s), %s", number, store_case_name(number), program_name);
       note(tag);
       foreach (memories[i]) begin
         store_cell_t cells[$];
