@@ -28,11 +28,12 @@ module rl_repair_image
   localparam int THIRD_SHIFT = 9;
   localparam int PRODUCT_W = FUSE_ADDR_W + THIRD_SHIFT;
 
-  typedef enum logic [1:0] {
-    IMAGE_IDLE   = 2'd0,
-    IMAGE_COUNT  = 2'd1,
-    IMAGE_HEADER = 2'd2,
-    IMAGE_SCAN   = 2'd3
+  typedef enum logic [2:0] {
+    IMAGE_IDLE   = 3'd0,
+    IMAGE_COUNT  = 3'd1,
+    IMAGE_HEADER = 3'd2,
+    IMAGE_SCAN   = 3'd3,
+    IMAGE_FINISH = 3'd4
   } image_state_e;
 
   image_state_e state;
@@ -42,6 +43,13 @@ module rl_repair_image
   logic [COUNT_W-1:0] entry_total;
   logic [COUNT_W-1:0] entry_index;
   logic [INDEX_W-1:0] scan_index;
+  logic scan_valid;
+  logic scan_entry;
+  logic [INDEX_W-1:0] scan_memory;
+  logic [FUSE_DATA_W-1:0] scan_first;
+  logic [FUSE_DATA_W-1:0] scan_second;
+  logic [FUSE_DATA_W-1:0] scan_third;
+  logic scan_take;
   logic [NUM_MEM-1:0][INDEX_W-1:0] entry_memory;
   logic [31:0] crc;
   logic [31:0] crc_first;
@@ -86,17 +94,26 @@ module rl_repair_image
 
   assign header_word = {FUSE_MAGIC, FUSE_VERSION_FLAGS, 8'(entry_total)};
 
-  // Feed the header alone or the three words of one entry
-  always_comb begin
-    if (state == IMAGE_HEADER) begin
-      first_data = header_word;
-    end else begin
-      first_data = entry_first_word(applied[scan_index][ROW_FIELDS_W-1:0]);
+  // Register the scanned words, so that the memory select and the CRC take separate
+  // cycles
+  always_ff @(posedge clk) begin
+    if (state == IMAGE_SCAN) begin
+      scan_entry <= has_entry[scan_index];
+      scan_memory <= scan_index;
+      scan_first <= entry_first_word(applied[scan_index][ROW_FIELDS_W-1:0]);
+      scan_second <= entry_second_word(
+          applied[scan_index][REPAIR_W-1:ROW_FIELDS_W], MEM_ID_W'(scan_index)
+      );
+      scan_third <= entry_third_word(image_flags[scan_index]);
     end
-    second_data =
-        entry_second_word(applied[scan_index][REPAIR_W-1:ROW_FIELDS_W], MEM_ID_W'(scan_index));
-    third_data = entry_third_word(image_flags[scan_index]);
   end
+
+  assign scan_take   = scan_valid && scan_entry;
+
+  // Feed the header alone or the three words of one entry
+  assign first_data  = (state == IMAGE_HEADER) ? header_word : scan_first;
+  assign second_data = scan_second;
+  assign third_data  = scan_third;
 
   rl_crc32 u_crc_first (
       .crc_in (crc),
@@ -123,6 +140,7 @@ module rl_repair_image
       entry_total <= '0;
       entry_index <= '0;
       scan_index <= '0;
+      scan_valid <= 1'b0;
       crc <= CRC_INIT;
       crc_word <= '0;
       image_length <= '0;
@@ -135,6 +153,7 @@ module rl_repair_image
       end
       if (abort) begin
         state <= IMAGE_IDLE;
+        scan_valid <= 1'b0;
       end else begin
         case (state)
           IMAGE_IDLE: begin
@@ -150,25 +169,31 @@ module rl_repair_image
             crc <= CRC_INIT;
             entry_index <= '0;
             scan_index <= '0;
+            scan_valid <= 1'b0;
           end
           IMAGE_HEADER: begin
             state <= IMAGE_SCAN;
             crc   <= crc_first;
           end
-          default: begin
-            if (has_entry[scan_index]) begin
+          IMAGE_SCAN: begin
+            scan_valid <= 1'b1;
+            if (scan_take) begin
               crc <= crc_third;
               entry_index <= entry_index + 1'b1;
             end
             if (scan_index == INDEX_W'(NUM_MEM - 1)) begin
-              state <= IMAGE_IDLE;
-              done <= 1'b1;
-              crc_word <= (has_entry[scan_index] ? crc_third : crc) ^ CRC_FINAL_XOR;
-              image_length <= FUSE_ADDR_W'({entry_total, 1'b0}) + FUSE_ADDR_W'(entry_total) +
-                  FUSE_ADDR_W'(2);
+              state <= IMAGE_FINISH;
             end else begin
               scan_index <= scan_index + 1'b1;
             end
+          end
+          default: begin
+            state <= IMAGE_IDLE;
+            scan_valid <= 1'b0;
+            done <= 1'b1;
+            crc_word <= (scan_take ? crc_third : crc) ^ CRC_FINAL_XOR;
+            image_length <= FUSE_ADDR_W'({entry_total, 1'b0}) + FUSE_ADDR_W'(entry_total) +
+                FUSE_ADDR_W'(2);
           end
         endcase
       end
@@ -177,8 +202,8 @@ module rl_repair_image
 
   // Entry list, data only
   always_ff @(posedge clk) begin
-    if ((state == IMAGE_SCAN) && has_entry[scan_index]) begin
-      entry_memory[entry_index] <= scan_index;
+    if (scan_take) begin
+      entry_memory[entry_index] <= scan_memory;
     end
   end
 
