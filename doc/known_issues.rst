@@ -100,10 +100,21 @@ Checks not yet run or not yet passing
        hold timeout of the fail log (no coverage-build test reaches them). They need tests
        on a coverage build.
    * - ``make synth`` at full size
-     - Not measured. The first full-size run was stopped by the out-of-memory killer after
-       53 minutes while other builds shared the machine. The second, with the unit hierarchy
-       kept, had reached technology mapping unit by unit after more than an hour and had
-       not finished when this record was written. There are no full-size slack, path or
-       per-unit figures. The layout build, synthesized with the unit hierarchy kept
-       (``make synth-pnr``, before the arbiter change), had +881.1 ps worst setup slack at
-       the slow corner before placement, its worst paths through the eFuse image CRC.
+     - Not measured for the whole block. The latest full-size run, with the unit hierarchy
+       kept and started from the RTL before the eFuse image change below, was still in
+       technology mapping, at the 40th of its 64 comparator lanes, 90 minutes after its
+       start, so there are no full-size slack, path or per-unit figures for the block.
+       The widest structures were synthesized and timed alone at full size, with the flow
+       settings, clock and slow corner of ``make synth`` and 470 ps delays on their ports.
+       The 64-entry fail log had +1,101.4 ps worst setup slack, a 144-bit comparator lane
+       +761.7 ps, group admission over 64 lanes +895.0 ps and the redundancy-analysis event
+       update +1,085.3 ps. The 64-lane fail arbiter had +1,381.1 ps between its own
+       registers, timed without port delays. The merged eFuse image builder failed at 64
+       memories (-18.4 ps between registers, where the scanned memory select fed three
+       chained CRC-32 steps), so it now registers the scanned words before the CRC. After
+       that change, ``rl_repair`` synthesized inside ``rl_top`` at full size, with the
+       other units left empty, had +301.7 ps worst setup slack, through the image header
+       CRC. Paths between units were not timed at full size. The layout build, synthesized
+       with the unit hierarchy kept (``make synth-pnr``, before the arbiter change), had
+       +881.1 ps worst setup slack at the slow corner before placement, its worst paths
+       through the eFuse image CRC.
