@@ -22,7 +22,8 @@ test:
 formal:
 	@bash scripts/formal.sh
 
-coverage:
+# Under make -j, coverage waits for a test run named on the same command line
+coverage: | $(filter test,$(MAKECMDGOALS))
 	@python3 scripts/coverage.py --build-dir $(BUILD_DIR)/sim --jobs $(JOBS)
 
 mutants:

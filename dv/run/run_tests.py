@@ -73,21 +73,37 @@ COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
 STAMP_FOLDERS = ["rtl", "dv", "lint"]
 
 
+def inherited_pool():
+    """Return the named pipe of a GNU make jobserver given in MAKEFLAGS, or None."""
+    match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+    return Path(match.group(1)) if match and Path(match.group(1)).exists() else None
+
+
 class JobServer:
     """Share one pool of job slots between the C++ compiles and the test runs.
 
     The pool is a GNU make jobserver on a named pipe, so every make of every configuration
-    takes its compile jobs from the same slots as the tests do."""
+    takes its compile jobs from the same slots as the tests do. When the caller already runs
+    such a pool (make -j, or CI running several targets side by side), its slots are used
+    instead and the job count is left to the caller."""
 
     def __init__(self, folder, jobs):
-        self.path = Path(folder) / "jobserver.fifo"
-        if self.path.exists():
-            self.path.unlink()
-        os.mkfifo(self.path)
+        self.owned = inherited_pool() is None
+        if self.owned:
+            self.path = Path(folder) / "jobserver.fifo"
+            if self.path.exists():
+                self.path.unlink()
+            os.mkfifo(self.path)
+        else:
+            self.path = inherited_pool()
         self.handle = os.open(self.path, os.O_RDWR)
-        os.write(self.handle, b"+" * jobs)
+        if self.owned:
+            os.write(self.handle, b"+" * jobs)
         self.turn = 0
         self.turn_changed = threading.Condition()
+
+    def describe(self):
+        return "own pool" if self.owned else f"shared pool {self.path}"
 
     def acquire(self):
         while True:
@@ -116,7 +132,8 @@ class JobServer:
 
     def close(self):
         os.close(self.handle)
-        self.path.unlink(missing_ok=True)
+        if self.owned:
+            self.path.unlink(missing_ok=True)
 
 
 def run_measured(command, **options):
@@ -251,9 +268,10 @@ def build(config, turn, args, jobs):
     out.mkdir(parents=True, exist_ok=True)
     command = unit_command(config, out, args) if config in UNITS else top_command(config, out, args)
     log = out / "build.log"
-    start = time.time()
+    queued = time.time()
     compile_cpu = 0.0
     token = jobs.acquire_in_turn(turn)
+    start = time.time()
     try:
         with open(log, "w") as handle:
             code, _ = run_measured(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -267,9 +285,9 @@ def build(config, turn, args, jobs):
         jobs.release(token)
     ok = code == 0 and (out / "Vtb_top").exists()
     done = time.time()
-    print(f"build {config}: {'ok' if ok else 'FAILED'} ({done - start:.0f} s: verilate "
-          f"{verilated - start:.0f} s, compile {done - verilated:.0f} s using "
-          f"{compile_cpu:.0f} CPU s)", flush=True)
+    print(f"build {config}: {'ok' if ok else 'FAILED'} ({done - queued:.0f} s: wait "
+          f"{start - queued:.0f} s, verilate {verilated - start:.0f} s, compile "
+          f"{done - verilated:.0f} s using {compile_cpu:.0f} CPU s)", flush=True)
     if not ok:
         lines = log.read_text(errors="replace").splitlines()
         errors = [l for l in lines if "%Error" in l or "error:" in l][:10]
@@ -373,13 +391,14 @@ def main():
     stamp.unlink(missing_ok=True)
     digest = input_digest(args) if args.coverage and whole_suite else ""
 
-    # Build every configuration at once, the largest first, and start its tests as soon as
-    # it is built
-    configs = sorted({t[1] for t in tests},
-                     key=lambda c: (-OUTPUT_GROUPS.get(c, 0), c))
-    print(f"building {', '.join(configs)} with {args.jobs} job slots"
-          + (", coverage on" if args.coverage else ""), flush=True)
+    # Build every configuration at once, the largest first and among those the one with the
+    # most tests, and start its tests as soon as it is built
+    test_count = {c: sum(1 for t in tests if t[1] == c) for c in {t[1] for t in tests}}
+    configs = sorted(test_count, key=lambda c: (-OUTPUT_GROUPS.get(c, 0), -test_count[c], c))
     jobs = JobServer(args.build_dir, max(1, args.jobs))
+    slots = f"{args.jobs} job slots" if jobs.owned else "the caller's job slots"
+    print(f"building {', '.join(configs)} with {slots}"
+          + (", coverage on" if args.coverage else ""), flush=True)
     results = []
     count = 0
     try:
