@@ -256,35 +256,33 @@ def listed_plusargs(runner, name, config, seed):
     return []
 
 
-def build_command(runner, config, args, jobs):
-    """Take the Verilator command that the test runner uses for one configuration, and let
-    Verilator run the compile itself."""
+def build_command(runner, config, args):
+    """Take the Verilator command that the test runner uses for one configuration."""
     out = runner.build_folder(args, config)
     out.mkdir(parents=True, exist_ok=True)
     if config in runner.UNITS:
         command = runner.unit_command(config, out, args)
     else:
         command = runner.top_command(config, out, args)
-    command = expand_lists(command)
-    return command + VERILATOR_FLAGS + ["--build", "-j", str(jobs), "-MAKEFLAGS",
-                                        runner.MAKE_FLAGS]
+    return expand_lists(command) + VERILATOR_FLAGS
 
 
-class SlotFree:
-    """Stand-in for the runner's job pool: the mutant workers already limit the load."""
-
-    def acquire(self):
-        return None
-
-    def release(self, token):
-        pass
-
-
-def run_build(command, out):
+def run_build(command, out, pool, runner):
+    """Verilate with one slot of the pool, then compile with as many slots as it gives."""
     start = time.time()
     log = Path(out) / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    token = pool.acquire()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode == 0:
+                handle.flush()
+                result = subprocess.run(
+                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"]
+                    + runner.MAKE_FLAGS.split(), stdout=handle, stderr=subprocess.STDOUT,
+                    env=pool.make_environment())
+    finally:
+        pool.release(token)
     ok = result.returncode == 0 and (Path(out) / "Vtb_top").exists()
     detail = ""
     if not ok:
@@ -319,7 +317,7 @@ def mutate(row, number, work):
     return copy
 
 
-def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
+def run_mutant(row, number, runner, base_command, clean, build_dir, pool):
     """Build one mutant for its test's configuration, run the test and name the outcome."""
     name, config, seed = parse_test(row)
     work = Path(build_dir) / f"m{row['id']}"
@@ -336,19 +334,17 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
     clean_out = str(Path(build_dir) / "clean" / config)
     command = []
     swapped = 0
-    for position, token in enumerate(base_command):
+    for token in base_command:
         if token == original:
             token = str(copy)
             swapped += 1
         elif token == clean_out:
             token = str(out)
-        elif position > 0 and base_command[position - 1] == "-j":
-            token = str(jobs)
         command.append(token)
     if swapped != 1:
         return "error", f"{row['file']} is not a source of the {config} build", 0.0
 
-    ok, build_time, detail = run_build(command, out)
+    ok, build_time, detail = run_build(command, out, pool, runner)
     if not ok:
         return "build-error", detail, build_time
 
@@ -359,7 +355,7 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, jobs):
     args = runner_args(work, max(600, int(20 * elapsed)))
     (work / "logs").mkdir(exist_ok=True)
     _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args,
-                                                           SlotFree())
+                                                           pool)
     total = build_time + run_time
     if passed:
         return "survived", "", total
@@ -407,68 +403,83 @@ def run(args):
     tests = sorted({parse_test(row) for row in active})
 
     # Build each configuration without a mutant, which also fills the compiler cache, and
-    # check that every named test passes there; then queue that configuration's mutants
+    # check that every named test passes there. A test's mutants are queued as soon as its
+    # clean run passes.
     clean_args = runner_args(build_dir / "clean", 900)
     (clean_args.build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    per_build = max(2, args.jobs // max(1, len(configs)))
-    commands = {config: build_command(runner, config, clean_args, per_build)
-                for config in configs}
-    workers = max(1, args.jobs // 2)
-    print(f"mutants: clean builds of {', '.join(configs)}, then {workers} mutants at a time",
+    commands = {config: build_command(runner, config, clean_args) for config in configs}
+    pool = runner.JobServer(build_dir, max(1, args.jobs))
+    slots = f"{args.jobs} job slots" if pool.owned else "the caller's job slots"
+    print(f"mutants: clean builds of {', '.join(configs)}, then every mutant, with {slots}",
           flush=True)
 
-    def prepare(config):
-        ok, seconds, detail = run_build(commands[config], clean_args.build_dir / config)
+    def clean_build(config):
+        ok, seconds, detail = run_build(commands[config], clean_args.build_dir / config, pool,
+                                        runner)
         print(f"clean build {config}: {'ok' if ok else 'FAILED: ' + detail} ({seconds:.0f} s)",
               flush=True)
-        passing = {}
-        for name, test_config, seed in tests:
-            if test_config != config or not ok:
-                continue
-            plusargs = listed_plusargs(runner, name, config, seed)
-            _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, plusargs),
-                                                                 clean_args, SlotFree())
-            log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
-            cycles = clean_cycles(log)
-            if passed and cycles is None and config not in runner.UNITS:
-                passed, reason = False, "no cycle count printed"
-            if passed:
-                passing[(name, config, seed)] = (cycles, elapsed)
-            note = f", {cycles} cycles" if cycles is not None else ""
-            print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
-                  f"({elapsed:.1f} s{note})", flush=True)
-        return config, ok, passing
+        return ok
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(configs))) as preparers, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        pending = {preparers.submit(prepare, config) for config in configs}
-        mutants = {}
-        while pending:
-            done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                if future not in mutants:
-                    config, ok, passing = future.result()
-                    for row in active:
-                        key = parse_test(row)
-                        if key[1] != config:
-                            continue
-                        if not ok:
-                            outcomes[row["id"]] = ("error", f"the clean {config} build fails")
-                        elif key not in passing:
-                            outcomes[row["id"]] = ("error", "the test fails without the mutant")
-                        else:
-                            job = pool.submit(run_mutant, row, places[row["id"]], runner,
-                                              commands[config], passing[key], build_dir, 2)
+    def clean_run(key):
+        name, config, seed = key
+        plusargs = listed_plusargs(runner, name, config, seed)
+        _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, plusargs),
+                                                             clean_args, pool)
+        log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
+        cycles = clean_cycles(log)
+        if passed and cycles is None and config not in runner.UNITS:
+            passed, reason = False, "no cycle count printed"
+        note = f", {cycles} cycles" if cycles is not None else ""
+        print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
+              f"({elapsed:.1f} s{note})", flush=True)
+        return passed, (cycles, elapsed)
+
+    # Threads mostly wait for slots of the pool, which is what limits the load
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(active) + len(tests)
+                                                   + len(configs) or 1) as threads:
+            builds = {threads.submit(clean_build, config): config for config in configs}
+            clean = {}
+            mutants = {}
+            pending = set(builds)
+            while pending:
+                done, pending = concurrent.futures.wait(
+                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    if future in builds:
+                        config = builds[future]
+                        ok = future.result()
+                        for key in (key for key in tests if key[1] == config):
+                            if ok:
+                                job = threads.submit(clean_run, key)
+                                clean[job] = key
+                                pending.add(job)
+                            else:
+                                for row in (r for r in active if parse_test(r) == key):
+                                    outcomes[row["id"]] = ("error",
+                                                           f"the clean {config} build fails")
+                        continue
+                    if future in clean:
+                        key = clean[future]
+                        passed, measured = future.result()
+                        for row in (r for r in active if parse_test(r) == key):
+                            if not passed:
+                                outcomes[row["id"]] = ("error",
+                                                       "the test fails without the mutant")
+                                continue
+                            job = threads.submit(run_mutant, row, places[row["id"]], runner,
+                                                 commands[key[1]], measured, build_dir, pool)
                             mutants[job] = row
                             pending.add(job)
-                    continue
-                row = mutants[future]
-                state, detail, seconds = future.result()
-                outcomes[row["id"]] = (state, detail)
-                print(f"mutant {row['id']} done: {state} ({seconds:.0f} s)", flush=True)
-                if state == "killed" and not args.keep:
-                    shutil.rmtree(build_dir / f"m{row['id']}", ignore_errors=True)
+                        continue
+                    row = mutants[future]
+                    state, detail, seconds = future.result()
+                    outcomes[row["id"]] = (state, detail)
+                    print(f"mutant {row['id']} done: {state} ({seconds:.0f} s)", flush=True)
+                    if state == "killed" and not args.keep:
+                        shutil.rmtree(build_dir / f"m{row['id']}", ignore_errors=True)
+    finally:
+        pool.close()
 
     # Print one line per row, then the verdict
     print("mutants: results", flush=True)
