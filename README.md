@@ -72,12 +72,25 @@ sees the block through `sw/rl_regs.h`.
 
 The checks need Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and ABC,
 and ccache. CI runs `bash .ci/run`, which installs the system packages it uses and then runs
-the check command one target at a time, printing the time of each, and fails if any target
-fails:
+the targets of the check command, printing the time of each, and fails if any target fails:
 
 ```
 make lint elab test coverage formal mutants
 ```
+
+CI runs the targets as three chains side by side: `make test` and then `make coverage`,
+which reads the data of the test run, `make mutants` alone, and `make lint`, `make elab` and
+`make formal` in turn. Each output line carries its target's name in brackets. Under
+`make -j` the same command also runs its targets side by side, and coverage waits for test.
+
+`make test` and `make mutants` take every Verilator run, C++ compile job and test run from a
+GNU make jobserver. Run alone, each opens its own pool of `JOBS` slots (the number of cores
+unless you set `JOBS`). Under `make -j` or `.ci/run` they use the caller's pool instead, so
+the two can run together without loading the machine past its cores. `.ci/run` opens one
+slot per core. `make lint` and `make formal` run up to four processes each outside the pool.
+The test runner builds the 64-memory configurations first, `many` ahead of `default` because
+it has more tests, and the mutant run starts the mutants of each test as soon as that test
+has passed on the clean build.
 
 | target | what it does |
 | --- | --- |
