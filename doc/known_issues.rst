@@ -84,9 +84,18 @@ Checks not yet run or not yet passing
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
    * - CI time
-     - The aim of 30 minutes is not met. On the machine shared with other builds,
-       ``make test`` took 2,278 s (the two 64-memory builds 26 minutes each, side by side)
-       and ``make mutants`` 2,107 s with four jobs. A whole ``.ci/run`` has not been timed.
+     - The aim of 30 minutes is not shown to be met. The best whole figure is 3,773 s for
+       ``.ci/run`` with its targets one at a time. ``.ci/run`` now runs the targets as three
+       chains side by side in one pool of job slots, and a whole run of it has not been
+       timed. As an estimate, the earlier figures of ``make test`` (6,300 CPU s of C++
+       compiles, 4,400 of them for the two 64-memory builds, and 2,100 s of test runs),
+       ``make mutants`` (3,600 s of mutant builds and runs, each at up to two slots) and
+       ``make formal`` and ``make lint`` (under 1,000 s) add up to 13,000 to 16,600 slot
+       seconds, or 27 to 35 minutes on 8 cores with every core busy from start to end. The
+       end of ``make test`` runs one test alone (``repair_campaign`` on ``many``, 672 s), so
+       the cores are not all busy, and scheduling alone is unlikely to bring CI under
+       30 minutes. The C++ of the ``many`` and ``default`` builds is the part left to cut.
+       The figures of this change are under Check times in the README.
    * - Mutant run of the final tree
      - The last whole-table run of ``make mutants`` was made before row 16 was pointed at
        ``serial_stuck_sweep`` (its old test ``serial_march`` has no read after a write on a

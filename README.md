@@ -104,6 +104,25 @@ has passed on the clean build.
 | `make synth-pnr` | the same for the layout build of `syn/rl_pnr_top.sv` |
 | `make pnr` | OpenROAD flow on the layout build, the two netlist checks, and the routed summary |
 
+### Check times
+
+The figures below come from a machine shared with a synthesis, a layout and other builds, so
+they are slower than an unloaded machine would give. In the later runs the same steps took
+2.4 to 3.1 times as long as in the earlier ones (`make lint` 43 s and then 134 s, the clean
+`bira` unit run 87 s and then 209 s), so compare within a column, not across. A whole
+`.ci/run` with the targets side by side has not been timed.
+
+| part | earlier run | later run |
+| --- | --- | --- |
+| `.ci/run`, whole | 3,773 s, targets one at a time | not timed |
+| `make test` | 2,278 s, 7 slots | not run again |
+| `many` build, Verilator step | 254 s inside `make test`, a figure that also counted any wait for a slot | 93 s alone (91 CPU s) |
+| `many` build, C++ compile at `-O1` | 1,341 s and 2,175 CPU s, beside the `default` build | stopped after 25 minutes at 4 jobs, with 2,057 CPU s spent and 9 of its 19 evaluation-code objects done |
+| `make mutants`, 4 slots | 2,107 s, 27 killed, 3 survived | 4,029 s, 28 killed, 2 survived (rows 6 and 11, waived), passed |
+| clean `mixed` build of the mutant run, empty cache | 464 s at 2 jobs | 1,071 s from the 4-slot pool |
+| clean `unit_bira` build of the mutant run | 117 s | 229 s |
+| `make lint` | 43 s | 134 s |
+
 ## Measured results
 
 Figures from one run of the merged tree on a machine shared with other work. Figures that
