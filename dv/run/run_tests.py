@@ -102,9 +102,6 @@ class JobServer:
         self.turn = 0
         self.turn_changed = threading.Condition()
 
-    def describe(self):
-        return "own pool" if self.owned else f"shared pool {self.path}"
-
     def acquire(self):
         while True:
             try:
