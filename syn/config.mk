@@ -1,8 +1,16 @@
 # OpenROAD flow configuration, reduced build with fakeram macros
 
 export PLATFORM = asap7
+
+# Pick the whole wrapper or one layout part cut from its hierarchical netlist
+RL_PART ?=
+ifeq ($(RL_PART),)
 export DESIGN_NAME = rl_pnr_top
-export DESIGN_NICKNAME = rl_pnr_top
+else
+export DESIGN_NAME = rl_pnr_$(RL_PART)
+export SYNTH_NETLIST_FILES = $(RL_PART_NETLIST)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Sources from the shipped file list
 RL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -33,7 +41,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement
+# Give the memory-side part a larger die because the pins of the removed units sit on its edge.
+ifeq ($(RL_PART),mem)
+export CORE_UTILIZATION = 30
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
 
 # Skip the repair after global routing, which has stopped detailed routing with DRT-9419 when

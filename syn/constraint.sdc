@@ -5,10 +5,13 @@ set clk_period 2350
 set tck_period 10000
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
-create_clock -name tck -period $tck_period [get_ports tck]
+set has_tck [expr {[llength [get_ports -quiet tck]] > 0}]
+if {$has_tck} {
+  create_clock -name tck -period $tck_period [get_ports tck]
 
-# TCK and the core clock have no phase relation, and every crossing goes through the TAP handshake synchronizers.
-set_clock_groups -asynchronous -group [get_clocks core_clock] -group [get_clocks tck]
+  # TCK and the core clock have no phase relation, and every crossing goes through the TAP handshake synchronizers.
+  set_clock_groups -asynchronous -group [get_clocks core_clock] -group [get_clocks tck]
+}
 
 # Port budgets
 set core_input_max [expr {$clk_period * 0.2}]
@@ -21,11 +24,18 @@ set tap_output_max [expr {$tck_period * 0.2}]
 set tap_output_min -100
 
 # Split ports by clock
+# A layout part names the pins of a removed unit as instance.pin, so match the last name only.
 set tap_names {tms tdi trst_n tdo tdo_en}
+proc tap_port {port} {
+  global has_tck tap_names
+  set name [regsub {^.*\.} [get_name $port] {}]
+  regsub {\[[0-9]+\]$} $name {} name
+  return [expr {$has_tck && [lsearch -exact $tap_names $name] >= 0}]
+}
 set core_inputs {}
 set tap_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[lsearch -exact $tap_names [get_name $port]] >= 0} {
+  if {[tap_port $port]} {
     lappend tap_inputs $port
   } else {
     lappend core_inputs $port
@@ -34,7 +44,7 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs {}
 set tap_outputs {}
 foreach port [all_outputs] {
-  if {[lsearch -exact $tap_names [get_name $port]] >= 0} {
+  if {[tap_port $port]} {
     lappend tap_outputs $port
   } else {
     lappend core_outputs $port
@@ -42,13 +52,21 @@ foreach port [all_outputs] {
 }
 
 # Core clock ports
-set_input_delay -clock core_clock -max $core_input_max $core_inputs
-set_input_delay -clock core_clock -min $core_input_min $core_inputs
-set_output_delay -clock core_clock -max $core_output_max $core_outputs
-set_output_delay -clock core_clock -min $core_output_min $core_outputs
+if {[llength $core_inputs]} {
+  set_input_delay -clock core_clock -max $core_input_max $core_inputs
+  set_input_delay -clock core_clock -min $core_input_min $core_inputs
+}
+if {[llength $core_outputs]} {
+  set_output_delay -clock core_clock -max $core_output_max $core_outputs
+  set_output_delay -clock core_clock -min $core_output_min $core_outputs
+}
 
 # TAP ports
-set_input_delay -clock tck -max $tap_input_max $tap_inputs
-set_input_delay -clock tck -min $tap_input_min $tap_inputs
-set_output_delay -clock tck -max $tap_output_max $tap_outputs
-set_output_delay -clock tck -min $tap_output_min $tap_outputs
+if {[llength $tap_inputs]} {
+  set_input_delay -clock tck -max $tap_input_max $tap_inputs
+  set_input_delay -clock tck -min $tap_input_min $tap_inputs
+}
+if {[llength $tap_outputs]} {
+  set_output_delay -clock tck -max $tap_output_max $tap_outputs
+  set_output_delay -clock tck -min $tap_output_min $tap_outputs
+}

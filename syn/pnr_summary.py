@@ -1,73 +1,107 @@
 #!/usr/bin/env python3
-"""Summary of a finished layout run."""
+"""Summary of the layout parts."""
 
 import re
 import sys
 from pathlib import Path
 
 
-def fail(message):
-    print(f"pnr: FAILED, {message}")
-    sys.exit(1)
+class Missing(Exception):
+    pass
 
 
 def read(path):
     if not path.is_file():
-        fail(f"{path} missing")
+        raise Missing(f"{path} missing")
     return path.read_text(errors="replace")
 
 
-def main():
-    if len(sys.argv) != 4:
-        fail("usage: pnr_summary.py REPORTS_DIR LOGS_DIR CORNERS")
-    reports = Path(sys.argv[1])
-    logs = Path(sys.argv[2])
-    corners = sys.argv[3].split()
-    checks = read(reports / "7_checks.rpt")
-    route_log = read(logs / "5_2_route.log")
-    failures = []
+def figure(pattern, text, what):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        raise Missing(f"no {what}")
+    return match
+
+
+def part_figures(name, work, corners):
+    base = Path("asap7") / f"rl_pnr_{name}" / "base"
+    checks = read(work / "reports" / base / "7_checks.rpt")
+    route_log = read(work / "logs" / base / "5_2_route.log")
+    result = {"failures": []}
 
     # Routing
-    match = re.search(r"^nets (\d+) unrouted (\d+)$", checks, re.M)
-    if not match:
-        fail("no net count in 7_checks.rpt")
-    nets, unrouted = int(match.group(1)), int(match.group(2))
-    print(f"pnr: routed {'yes' if unrouted == 0 else 'no'} ({nets} nets, {unrouted} unrouted)")
-    if unrouted:
-        failures.append("unrouted nets")
+    match = figure(r"^nets (\d+) unrouted (\d+)$", checks, "net count in 7_checks.rpt")
+    result["nets"], result["unrouted"] = int(match.group(1)), int(match.group(2))
+    if result["unrouted"]:
+        result["failures"].append("unrouted nets")
 
     # Router DRC after the last iteration
     counts = re.findall(r"Number of violations = (\d+)", route_log)
     if not counts:
-        fail("no violation count in 5_2_route.log")
-    violations = int(counts[-1])
-    print(f"pnr: router DRC violations {violations}")
-    if violations:
-        failures.append("DRC violations")
+        raise Missing("no violation count in 5_2_route.log")
+    result["drc"] = int(counts[-1])
+    if result["drc"]:
+        result["failures"].append("DRC violations")
 
     # Slack per corner
+    result["slack"] = {}
     for corner in corners:
-        match = re.search(
-            rf"^corner {re.escape(corner)} setup (-?[\d.]+) hold (-?[\d.]+)$", checks, re.M
+        match = figure(
+            rf"^corner {re.escape(corner)} setup (-?[\d.]+) hold (-?[\d.]+)$",
+            checks,
+            f"slack of corner {corner} in 7_checks.rpt",
         )
-        if not match:
-            fail(f"no slack of corner {corner} in 7_checks.rpt")
         setup, hold = float(match.group(1)), float(match.group(2))
-        print(f"pnr: {corner} worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps")
+        result["slack"][corner] = (setup, hold)
         if setup < 0 or hold < 0:
-            failures.append(f"negative slack at {corner}")
+            result["failures"].append(f"negative slack at {corner}")
 
     # Size
-    match = re.search(r"^cells (\d+) macros (\d+) area ([\d.]+)$", checks, re.M)
-    if not match:
-        fail("no cell count in 7_checks.rpt")
-    print(
-        f"pnr: {match.group(1)} standard cells, {match.group(2)} macros, "
-        f"area {float(match.group(3)):.1f} um^2"
-    )
+    match = figure(r"^cells (\d+) macros (\d+) area ([\d.]+)$", checks, "cell count in 7_checks.rpt")
+    result["cells"], result["macros"] = int(match.group(1)), int(match.group(2))
+    result["area"] = float(match.group(3))
+    minutes = work / "minutes"
+    result["minutes"] = minutes.read_text().strip() if minutes.is_file() else "?"
+    return result
 
-    if failures:
-        fail(", ".join(failures))
+
+def main():
+    if len(sys.argv) < 3:
+        print("pnr: FAILED, usage: pnr_summary.py CORNERS PART=WORK_DIR ...")
+        sys.exit(1)
+    corners = sys.argv[1].split()
+    failed = []
+    cells = 0
+    area = 0.0
+
+    for argument in sys.argv[2:]:
+        name, _, work = argument.partition("=")
+        try:
+            result = part_figures(name, Path(work), corners)
+        except Missing as error:
+            print(f"pnr: {name} FAILED, {error}")
+            failed.append(name)
+            continue
+        slacks = ", ".join(
+            f"{corner} setup {setup:.1f} hold {hold:.1f} ps"
+            for corner, (setup, hold) in result["slack"].items()
+        )
+        verdict = "PASS" if not result["failures"] else "FAILED, " + ", ".join(result["failures"])
+        print(
+            f"pnr: {name} routed {'yes' if result['unrouted'] == 0 else 'no'} "
+            f"({result['unrouted']} of {result['nets']} nets unrouted), DRC {result['drc']}, "
+            f"{slacks}, {result['cells']} cells, {result['macros']} macros, "
+            f"area {result['area']:.1f} um^2, {result['minutes']} minutes, {verdict}"
+        )
+        cells += result["cells"]
+        area += result["area"]
+        if result["failures"]:
+            failed.append(name)
+
+    print(f"pnr: total {cells} cells, area {area:.1f} um^2 over the parts that finished")
+    if failed:
+        print(f"pnr: layout checks FAILED for {' '.join(failed)}")
+        sys.exit(1)
     print("pnr: layout checks PASS")
 
 
