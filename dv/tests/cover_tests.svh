@@ -64,6 +64,8 @@ task automatic test_apply_status();
         "spare enabled by an apply after a failed load");
 
   // A chain stage stuck at 1 is found on the way back
+  // The synthesized netlist has no such probe, so the netlist build leaves this step out.
+`ifndef RL_NETLIST
   fuse_program(memories, repairs);
   expect_fuse_load(ST_OK, "good image");
   force dut.g_collar[0].u_collar.u_repair.chain_out = 1'b1;
@@ -72,6 +74,7 @@ task automatic test_apply_status();
   release dut.g_collar[0].u_collar.u_repair.chain_out;
   check(entry.valid && entry.status == ST_VERIFY_FAIL, $sformatf(
         "apply through a stuck chain stage ended %s", status_name(entry.status)));
+`endif
 
   // A clean apply afterwards enables the fuse repair
   submit_ok(command_word(CMD_REPAIR_APPLY));
@@ -133,6 +136,7 @@ task automatic test_reset_mid_command();
         "memory %0d spare columns %02b after the apply", memory, sram_spare_col_en[memory]));
 
   // Reset with a TAP write on its way into the core: the write is lost with the reset
+`ifndef RL_NETLIST
   if (BUILD_HAS_TAP) begin
     fork
       tap.reg_write(REG_BUDGET, 32'h0A5, error, completed);
@@ -146,6 +150,7 @@ task automatic test_reset_mid_command();
     tap_read(REG_ID, value);
     check(value[31:16] == ID_MAGIC, $sformatf("TAP reads ID 0x%08h after the reset", value));
   end
+`endif
 
   // Reset while an APB write waits: it completes after the reset, as if started then
   fork

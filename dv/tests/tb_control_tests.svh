@@ -107,6 +107,11 @@ task automatic test_tap_reset_reject();
   bit completed;
   if (!BUILD_HAS_TAP) return;
 
+  // The synthesized netlist has no probe of the TAP request, so the netlist build skips this test.
+`ifdef RL_NETLIST
+  check(1'b0, "TAP reset test needs the RTL");
+  return;
+`else
   // Leave read data of a completed access behind first
   tap_read(REG_ID, value);
   check(value != '0, "TAP read of ID returned 0");
@@ -137,6 +142,7 @@ task automatic test_tap_reset_reject();
   // The TAP still works after the resets
   tap_read(REG_ID, data);
   check(data == value, $sformatf("TAP read of ID 0x%08h after the resets", data));
+`endif
 endtask
 
 initial begin : run_pause_step_advance

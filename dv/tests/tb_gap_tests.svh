@@ -5,10 +5,12 @@ localparam logic [APB_ADDR_W-1:0] GAP_UNMAPPED = 12'h04C;
 localparam logic [7:0] GAP_FUSE_VERSION_2 = 8'h02;
 
 // Core-side request of the TAP crossing
-`ifndef RL_NO_TAP
-wire gap_tap_request = dut.u_access.g_tap.u_tap.u_cdc.request;
-`else
+`ifdef RL_NETLIST
 wire gap_tap_request = 1'b0;
+`elsif RL_NO_TAP
+wire gap_tap_request = 1'b0;
+`else
+wire gap_tap_request = dut.u_access.g_tap.u_tap.u_cdc.request;
 `endif
 
 // Cycles of TAP request rises, irq rises and APB setup phases
