@@ -41,9 +41,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement
-# Give the memory-side part a larger die because the pins of the removed units sit on its edge.
+# Give the memory-side part a larger die because the 3,971 pins of the removed units need
+# about 381 um of edge at the placer's spacing of two tracks.
 ifeq ($(RL_PART),mem)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 20
 else
 export CORE_UTILIZATION = 40
 endif
