@@ -33,14 +33,18 @@ Design
        32 bits in the layout build, where its flops fell from 2,377 to 721). Cutting the
        lanes further needs an architecture change, such as sharing the retest holders with
        the result store.
-   * - Layout build is too large
+   * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
-       4 elements) synthesized to 79,666 ASAP7 cells before the comparator arbiter was
-       sized from the memory table, past the 40,000-cell line for one layout run. In a
-       hierarchical synthesis (``make synth-pnr``) ``rl_ora`` held 43.7% of the cells and
-       ``rl_bira`` 19.0%. The size after the arbiter change has not been measured. Smaller
-       build parameters alone cannot bring the build under the line, and a unit-by-unit
-       layout was not set up.
+       4 elements) synthesizes to 77,764 ASAP7 cells with the unit hierarchy kept
+       (``make synth-pnr``): ``rl_ora`` 26,610 (34.2%), ``rl_bira`` 16,968, ``rl_access``
+       11,739, ``rl_repair`` 8,574, the three collars 6,052, ``rl_sched`` 5,391 and ``rl_seq``
+       2,420. The largest single modules are the comparator lanes of the 256 x 32 and
+       64 x 21 memories (8,639 and 7,137 cells). With three memories and one slot the build
+       parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
+       netlist and lays each out from the same config and SDC: the memory side (the top
+       level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),
+       ``rl_ora``, ``rl_bira``, ``rl_access`` and ``rl_repair``. Paths between parts are not
+       timed, and every part port carries the full port budget of the SDC.
    * - The model does not apply the eight-cell store limit
      - The reference model's exhaustive search does not make a memory unrepairable when it
        has more than eight failing cells that no spare covers, as the redundancy analysis
@@ -56,21 +60,25 @@ Checks not yet run or not yet passing
    * - Check
      - State
    * - ``make pnr``
-     - Not run on the current RTL, because the layout build is past the 40,000-cell line.
-       The best figures are from an earlier, smaller RTL: placed, clock-tree synthesized and
-       globally routed with +388.8 ps setup and +20.9 ps hold slack, detailed route not
-       completed, so there are no routed DRC or final slack figures. The layout summary
-       (``syn/pnr_report.tcl`` and ``syn/pnr_summary.py``) has run end to end only on a small
-       example design of the flow.
+     - Fails. No part has been routed, so there are no routed, DRC or fast-corner figures.
+       The memory-side part (13,906 cells and 3 macros) was tried twice. The first attempt
+       stopped at pin placement (3,971 pins, 3,748 positions at 30% utilization). The second,
+       at 20% utilization, stopped in clock-tree synthesis: 879 endpoints missed hold at the
+       slow corner, the worst by 256.7 ps (``rst_n`` to the reset synchronizer), and the hold
+       repair reached its buffer limit after 2,848 buffers with 103.7 ps still missing. The
+       cause is the 50 ps minimum input delay of every part port against the clock latency
+       inside the part, and the 50 ps hold time of the macro inputs. ``rl_ora`` and
+       ``rl_bira`` were placed and clock-tree synthesized with hold repaired at the slow
+       corner (1,780 and 1,169 hold buffers) and +874.8 ps and +463.0 ps worst setup slack
+       after clock-tree synthesis. Their global and detailed routing had not finished when
+       this record was written, two hours into the run on a machine shared with other builds.
+       ``rl_access`` and ``rl_repair`` were queued behind them and not started.
    * - Netlist March C- test (``syn/netlist_march.sh``)
-     - Not completed on a netlist. The testbench in its ``netlist`` configuration passes
-       ``march_faults`` with the RTL of the layout wrapper in place of the netlist. The
-       Verilator build of a 99,453-cell hierarchical netlist was stopped after 103 minutes
-       on a loaded machine.
-   * - Netlist reset check at the current layout sizes
-     - ``syn/netlist_reset.sh`` (Icarus, from X) passed on the hierarchical netlist of the
-       layout build at 2 slots, 16 log entries and 8 elements, on the RTL before the
-       arbiter change. It has not been run at 1 slot, 4 log entries and 4 elements.
+     - Not completed on a netlist. The Verilator build of the 77,764-cell hierarchical
+       netlist of the layout build passed its front end in 16 minutes, and its C++ compile
+       (four units at -O1, two jobs) had not finished after 80 minutes on the shared machine
+       when this record was written. The netlist reset check (``syn/netlist_reset.sh``,
+       Icarus, from X) passed on the same netlist.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
