@@ -68,17 +68,18 @@ Checks not yet run or not yet passing
        repair reached its buffer limit after 2,848 buffers with 103.7 ps still missing. The
        cause is the 50 ps minimum input delay of every part port against the clock latency
        inside the part, and the 50 ps hold time of the macro inputs. ``rl_ora`` and
-       ``rl_bira`` were placed and clock-tree synthesized with hold repaired at the slow
-       corner (1,780 and 1,169 hold buffers) and +874.8 ps and +463.0 ps worst setup slack
-       after clock-tree synthesis. Their global and detailed routing had not finished when
-       this record was written, two hours into the run on a machine shared with other builds.
-       ``rl_access`` and ``rl_repair`` were queued behind them and not started.
+       ``rl_bira`` were placed, clock-tree synthesized with hold repaired at the slow corner
+       (1,780 and 1,169 hold buffers) and globally routed, with +795.1 ps and +399.2 ps worst
+       setup slack at the slow corner after global routing. Their detailed routing had run
+       for 10 and 20 minutes without finishing when this record was written, 80 minutes into
+       the run on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
+       queued behind them and not started.
    * - Netlist March C- test (``syn/netlist_march.sh``)
      - Not completed on a netlist. The Verilator build of the 77,764-cell hierarchical
-       netlist of the layout build passed its front end in 16 minutes, and its C++ compile
-       (four units at -O1, two jobs) had not finished after 80 minutes on the shared machine
-       when this record was written. The netlist reset check (``syn/netlist_reset.sh``,
-       Icarus, from X) passed on the same netlist.
+       netlist of the layout build took 70 minutes on the shared machine, and the
+       ``march_faults`` run on it had printed no result after 10 minutes when this record
+       was written. The netlist reset check (``syn/netlist_reset.sh``, Icarus, from X)
+       passed on the same netlist.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
