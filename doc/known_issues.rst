@@ -71,8 +71,8 @@ Checks not yet run or not yet passing
        ``rl_bira`` were placed, clock-tree synthesized with hold repaired at the slow corner
        (1,780 and 1,169 hold buffers) and globally routed, with +795.1 ps and +399.2 ps worst
        setup slack at the slow corner after global routing. Their detailed routing had run
-       for 10 and 20 minutes without finishing when this record was written, 80 minutes into
-       the run on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
+       for 10 and 20 minutes without finishing when this record was written, 80 minutes after
+       the parts started, on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
        queued behind them and not started.
    * - Netlist March C- test (``syn/netlist_march.sh``)
      - Not completed on a netlist. The Verilator build of the 77,764-cell hierarchical
