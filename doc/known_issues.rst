@@ -75,11 +75,14 @@ Checks not yet run or not yet passing
        the parts started, on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
        queued behind them and not started.
    * - Netlist March C- test (``syn/netlist_march.sh``)
-     - Not completed on a netlist. The Verilator build of the 77,764-cell hierarchical
-       netlist of the layout build took 70 minutes on the shared machine, and the
-       ``march_faults`` run on it had printed no result after 10 minutes when this record
-       was written. The netlist reset check (``syn/netlist_reset.sh``, Icarus, from X)
-       passed on the same netlist.
+     - Fails on the 77,764-cell hierarchical netlist of the layout build (Verilator build
+       70 minutes, run 16 minutes on the shared machine). From the first read element on,
+       the netlist logs a failure at bit 0 of every address of the two parallel memories
+       (256 x 32 and 64 x 21) that the model does not expect, so ``march_c_faults`` shows
+       34,015 differences and ``diag_rs_faults`` 77,345. The serial memory shows none. The
+       cause has not been found. The same test passes in the ``netlist`` configuration with
+       the RTL of the wrapper in place of the netlist. The netlist reset check
+       (``syn/netlist_reset.sh``, Icarus, from X) passed on the same netlist.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
