@@ -6,8 +6,9 @@ of memories in lockstep, with double reads for deceptive read-destructive faults
 failing cell in a deduplicating fail log, analyses redundancy over two spare rows and two spare
 columns per memory, and applies soft repairs from an eFuse image and from its own analysis.
 
-Version 0.9. Release 1.0 waits for the layout (`make pnr`) and the other open items of
-`doc/known_issues.rst`.
+Version 0.9. Release 1.0 waits for a routed layout and a passing March C- test of the
+synthesized netlist (`make pnr`), which are listed with the other open items under Known
+issues.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -53,9 +54,10 @@ Version 0.9. Release 1.0 waits for the layout (`make pnr`) and the other open it
   shift and verify, and a power-on sequence started by `autostart`.
 - Build parameters remove rl_bira, the serial collar or the TAP.
 
-The interface is specified in `doc/interface.rst`, the formal proofs are described in
-`doc/verification.rst`, the reviews of the plan are in `doc/design_review.rst`, and software
-sees the block through `sw/rl_regs.h`.
+The documents are in `doc/`: the Reedling-MBIST interface specification (ports, registers,
+commands, fail records and every rule that the tests check), Verification (testbench,
+configurations and formal proofs), Design review and Known issues. Software sees the block
+through the register header in `sw/`.
 
 ## Layout
 
@@ -65,7 +67,7 @@ sees the block through `sw/rl_regs.h`.
 | `dv/` | testbench (`tb/`), reference model and behavioural SRAMs (`model/`), tests and test list (`tests/`), unit testbenches (`unit/`), cover points (`cover/`), mutant table (`mutants/`), runner (`run/`) |
 | `formal/` | SymbiYosys harnesses |
 | `syn/` | synthesis and layout scripts, constraints, layout wrapper and macro models |
-| `doc/` | specification, formal proofs, review table, known issues |
+| `doc/` | interface specification, verification and formal proofs, review table, known issues |
 | `sw/` | register header |
 
 ## Running the checks
@@ -177,14 +179,22 @@ Their simulation models are in `syn/models`. The netlist testbench uses the mode
 If you change the memory table of the wrapper, change the `netlist` configuration of
 `dv/tb/tb_cfg_pkg.sv` and `syn/tb_netlist_reset.sv` with it.
 
-No layout has been run on the current RTL, because the layout build is past the 40,000-cell
-line for one layout run (see Known issues).
+The layout build synthesizes to 77,764 cells (`make synth-pnr`), past the 40,000-cell line
+for one layout run, and three memories with one slot are already its smallest sensible
+size. `make pnr` therefore lays it out part by part from the same config and SDC. It
+synthesizes the wrapper once with the unit hierarchy kept, starts the two netlist checks in
+the background on that whole netlist, and cuts five parts out of it with
+`syn/pnr_cut.tcl`: the memory side (the top level with the three macros, the collars,
+`rl_sched`, `rl_seq` and the glue, where the four large units are removed and their
+connections become part ports), `rl_ora`, `rl_bira`, `rl_access` and `rl_repair`. Each part
+runs floorplan, placement, clock tree, routing and finishing, two parts at a time
+(`RL_PNR_PARTS`, `RL_PNR_JOBS` and `NUM_CORES` override the choice). Every part port carries
+the port delays of the SDC, and paths between parts are not timed. `syn/pnr_summary.py` then
+prints one line per part and a total: routed or not, router DRC count, worst setup and hold
+slack per corner, cell count and area. It fails on a missing report, a figure it cannot
+parse, an unrouted net, a DRC violation or a negative slack.
 
-`make pnr` synthesizes the wrapper, starts the two netlist checks in the background, runs
-floorplan, placement, clock tree, routing and finishing, and then prints a summary with
-`syn/pnr_summary.py`: routed or not, router DRC count, worst setup and hold slack per corner,
-cell count and area. It fails on a missing report, a figure it cannot parse, an unrouted net,
-a DRC violation or a negative slack.
+No part has been routed yet (see Known issues for the figures reached).
 
 ### Netlist checks
 
@@ -198,4 +208,4 @@ Both checks run on the synthesized netlist of the layout build with the ASAP7 ce
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+Known issues, with the best figure of every missed target, are listed in the Known issues page of `doc/`.
