@@ -22,7 +22,10 @@ Design
        unconfirmed (6), and almost every failing serial memory gets it, because the later
        positions of a locating pass are suspect. The repair is confirmed only by applying it
        and running the memory again. The power-on sequence does not run that confirmation
-       itself.
+       itself, so after power-on you must run the groups of memories with verdict 6 again
+       (the merged repair is already applied). ``poweron_confirm`` and
+       ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
+       word, where the confirmation run fails as the model predicts.
    * - Size of the comparator lanes
      - The 64 comparator lanes of the default build hold about 117,000 flops (Yosys count
        after ``proc`` and ``opt`` of the flattened default build, not ``make synth``), above
