@@ -16,6 +16,11 @@ if [ ! -s "${netlist}" ]; then
   exit 1
 fi
 
+# Replace the library flops, whose UDPs race under Verilator, by nonblocking models
+seq_cells=$(ls "${cells}"/*SEQ*RVT*.v)
+python3 syn/seq_models.py "${seq_cells}" "${build_dir}/seq_models.sv"
+cell_files=($(ls "${cells}"/*RVT*.v | grep -v SEQ) "${build_dir}/seq_models.sv" "${cells}/empty.v")
+
 # Build the testbench around the netlist, the cell models and the fault-injecting macro models
 echo "netlist march: compiling ${netlist} with Verilator (log in ${build_dir}/build.log)"
 packages=(rtl/common/rl_pkg.sv rtl/bira/rl_bira_pkg.sv rtl/ora/rl_ora_pkg.sv dv/tb/tb_cfg_pkg.sv)
@@ -28,7 +33,7 @@ if ! verilator --binary --timing --x-initial unique --x-assign unique \
   -Mdir "${build_dir}/obj" -j "${jobs}" -o Vtb_top \
   -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O1" \
   dv/tb/tb_config.vlt "${packages[@]}" "${models[@]}" "${testbench[@]}" "${netlist}" \
-  "${cells}"/*RVT*.v "${cells}/empty.v" >"${build_dir}/build.log" 2>&1; then
+  "${cell_files[@]}" >"${build_dir}/build.log" 2>&1; then
   grep "%Error" "${build_dir}/build.log" | head -20 || tail -20 "${build_dir}/build.log"
   echo "netlist march: FAILED, compile"
   exit 1
