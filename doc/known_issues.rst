@@ -83,9 +83,17 @@ Checks not yet run or not yet passing
        the netlist logs a failure at bit 0 of every address of the two parallel memories
        (256 x 32 and 64 x 21) that the model does not expect, so ``march_c_faults`` shows
        34,015 differences and ``diag_rs_faults`` 77,345. The serial memory shows none. The
-       cause has not been found. The same test passes in the ``netlist`` configuration with
-       the RTL of the wrapper in place of the netlist. The netlist reset check
-       (``syn/netlist_reset.sh``, Icarus, from X) passed on the same netlist.
+       same test passes in the ``netlist`` configuration with the RTL of the wrapper in place
+       of the netlist. The netlist reset check (``syn/netlist_reset.sh``, Icarus, from X)
+       passed on the same netlist. The cause is the simulation of the ASAP7 flop models under
+       Verilator. Their sequential UDPs become blocking assignments, so the last flop of the
+       request delay line in the comparator lanes of both parallel memories takes the new
+       value of the flop before it, and the lane compares read data against the request of
+       the next operation. In a random-stimulus comparison of the lane netlist with its RTL,
+       both started from all-zero state, the outputs differ from cycle 25 with the library
+       models and match for 20,000 cycles with nonblocking models. The script now compiles
+       generated nonblocking models (``syn/seq_models.py``) in place of the library's
+       sequential cells. The full netlist March run has not been repeated with this change.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits

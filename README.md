@@ -204,7 +204,7 @@ Both checks run on the synthesized netlist of the layout build with the ASAP7 ce
 | check | script | what it does |
 | --- | --- | --- |
 | reset from X | `syn/netlist_reset.sh` | Icarus, every flop unknown at time 0, both resets held for 20 cycles, then every control output must be 0 or 1 for 200 cycles |
-| March C- with faults | `syn/netlist_march.sh` | Verilator (`--x-initial unique`, `+verilator+rand+reset+2`), the `march_faults` test of the testbench on `tb_top` built with `RL_NETLIST`, every record, flag and verdict compared with the reference model |
+| March C- with faults | `syn/netlist_march.sh` | Verilator (`--x-initial unique`, `+verilator+rand+reset+2`, nonblocking models of the library's sequential cells), the `march_faults` test of the testbench on `tb_top` built with `RL_NETLIST`, every record, flag and verdict compared with the reference model |
 
 ## Known issues
 
