@@ -8,6 +8,9 @@ import sys
 # one clocked process, and in a large netlist it can order a flop ahead of the flop that
 # reads its Q, so data skips a stage. These models use nonblocking assignments instead.
 # Each cell family keeps the function of its UDP table (asynchronous set wins over reset).
+# One case differs. When SETN is released while RESETN is still low, the library flop goes
+# high at once, and this model stays low until the next clock or RESETN edge. The layout
+# netlist ties one of the two pins high on every such flop, so the case cannot occur there.
 TEMPLATES = [
     (
         r"DFFHQNx\d+",
