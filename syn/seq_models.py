@@ -9,7 +9,7 @@ import sys
 # reads its Q, so data skips a stage. These models use nonblocking assignments instead.
 # Each cell family keeps the function of its UDP table (asynchronous set wins over reset).
 # One case differs. When SETN is released while RESETN is still low, the library flop goes
-# high at once, and this model stays low until the next clock or RESETN edge. The layout
+# high at once, and this model stays low until the next clock edge. The layout
 # netlist ties one of the two pins high on every such flop, so the case cannot occur there.
 TEMPLATES = [
     (
