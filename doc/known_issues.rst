@@ -98,7 +98,7 @@ Checks not yet run or not yet passing
        generated nonblocking models (``syn/seq_models.py``) in place of the library's
        sequential cells. The full netlist March run has not been repeated with this change.
    * - Bounded formal proofs
-     - Two proofs of ``make formal`` are bounded (see the formal proof page): per-key
+     - Two proofs of ``make formal`` are bounded (see Formal proofs in Verification): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The other proofs are unbounded.
    * - Lane queue proof with retest on
