@@ -80,23 +80,16 @@ Checks not yet run or not yet passing
        for 10 and 20 minutes without finishing when this record was written, 80 minutes after
        the parts started, on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
        queued behind them and not started.
-   * - Netlist March C- test (``syn/netlist_march.sh``)
-     - Fails on the 77,764-cell hierarchical netlist of the layout build (Verilator build
-       70 minutes, run 16 minutes on the shared machine). From the first read element on,
-       the netlist logs a failure at bit 0 of every address of the two parallel memories
-       (256 x 32 and 64 x 21) that the model does not expect, so ``march_c_faults`` shows
-       34,015 differences and ``diag_rs_faults`` 77,345. The serial memory shows none. The
-       same test passes in the ``netlist`` configuration with the RTL of the wrapper in place
-       of the netlist. The netlist reset check (``syn/netlist_reset.sh``, Icarus, from X)
-       passed on the same netlist. The cause is the simulation of the ASAP7 flop models under
-       Verilator. Their sequential UDPs become blocking assignments, so the last flop of the
-       request delay line in the comparator lanes of both parallel memories takes the new
-       value of the flop before it, and the lane compares read data against the request of
-       the next operation. In a random-stimulus comparison of the lane netlist with its RTL,
-       both started from all-zero state, the outputs differ from cycle 25 with the library
-       models and match for 20,000 cycles with nonblocking models. The script now compiles
-       generated nonblocking models (``syn/seq_models.py``) in place of the library's
-       sequential cells. The full netlist March run has not been repeated with this change.
+   * - Flop models of the netlist March C- test
+     - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
+       assignments, and in a large netlist a flop can take the new value of the flop before
+       it, so data skips a stage. ``syn/netlist_march.sh`` therefore compiles nonblocking
+       models of the 33 sequential cells, written at build time by ``syn/seq_models.py``, in
+       place of the library's sequential-cell file. Compared with the library models in
+       Icarus under random inputs, every cell matches except ``DFFASRHQNx1`` when SETN is
+       released while RESETN is still low, a case that the layout netlist cannot reach
+       because one of the two pins is tied high on every such flop. The netlist reset check
+       runs in Icarus with the library models.
    * - Bounded formal proofs
      - Two proofs of ``make formal`` are bounded (see Formal proofs in Verification): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
@@ -123,11 +116,10 @@ Checks not yet run or not yet passing
        the cores are not all busy, and scheduling alone is unlikely to bring CI under
        30 minutes. The C++ of the ``many`` and ``default`` builds is the part left to cut.
        The figures of this change are under Check times in the README.
-   * - Mutant run of the final tree
-     - The last whole-table run of ``make mutants`` was made before row 16 was pointed at
-       ``serial_stuck_sweep`` (its old test ``serial_march`` has no read after a write on a
-       left shift). Row 16 was then run alone and killed. Rows 6 and 11 are waived as
-       equivalent by reasoning, not by an equivalence proof.
+   * - Mutant waivers
+     - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
+       equivalent by reasoning (reset values that are never read), not by an equivalence
+       proof with eqy or mcy.
    * - Cover points of the ``slots`` configuration
      - The nine cover points that the earlier coverage builds missed (slots 5 to 7, all
        slots running, a group waiting for tokens, the intermittent retest class, a
