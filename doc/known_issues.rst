@@ -38,11 +38,11 @@ Design
        the result store.
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
-       4 elements) synthesizes to 77,764 ASAP7 cells with the unit hierarchy kept
-       (``make synth-pnr``): ``rl_ora`` 26,610 (34.2%), ``rl_bira`` 16,968, ``rl_access``
-       11,739, ``rl_repair`` 8,574, the three collars 6,052, ``rl_sched`` 5,391 and ``rl_seq``
-       2,420. The largest single modules are the comparator lanes of the 256 x 32 and
-       64 x 21 memories (8,639 and 7,137 cells). With three memories and one slot the build
+       4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy
+       kept (``make synth-pnr``): ``rl_ora`` 27,006 (34.2%), ``rl_bira`` 16,752, ``rl_access``
+       11,687, ``rl_repair`` 9,542, the three collars 6,052, ``rl_sched`` 5,428 and ``rl_seq``
+       2,390. The largest single modules are ``rl_repair`` and the comparator lanes of the
+       256 x 32 and 64 x 21 memories (8,773 and 7,232 cells). With three memories and one slot the build
        parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
        netlist and lays each out from the same config and SDC: the memory side (the top
        level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),
@@ -78,8 +78,13 @@ Checks not yet run or not yet passing
        (1,780 and 1,169 hold buffers) and globally routed, with +795.1 ps and +399.2 ps worst
        setup slack at the slow corner after global routing. Their detailed routing had run
        for 10 and 20 minutes without finishing when this record was written, 80 minutes after
-       the parts started, on a machine shared with other builds. ``rl_access`` and ``rl_repair`` were
-       queued behind them and not started.
+       the parts started, on a machine shared with other builds, and the run was stopped
+       there. ``rl_access`` and ``rl_repair`` were queued behind them and not started. These
+       layout figures come from the RTL before the eFuse image builder gained its register
+       stage. Both netlist checks pass on the netlist of the current RTL (78,867 cells): the
+       reset check from X in Icarus, and the March C- test with injected faults, in which
+       March C- gives 10 records for 10 observations and DiagRSMarch 96 for 96, with no
+       difference from the model.
    * - Flop models of the netlist March C- test
      - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
        assignments, and in a large netlist a flop can take the new value of the flop before
@@ -104,29 +109,18 @@ Checks not yet run or not yet passing
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
    * - CI time
-     - The aim of 30 minutes is not shown to be met. The best whole figure is 3,773 s for
-       ``.ci/run`` with its targets one at a time. ``.ci/run`` now runs the targets as three
-       chains side by side in one pool of job slots, and a whole run of it has not been
-       timed. As an estimate, the earlier figures of ``make test`` (6,300 CPU s of C++
-       compiles, 4,400 of them for the two 64-memory builds, and 2,100 s of test runs),
-       ``make mutants`` (3,600 s of mutant builds and runs, each at up to two slots) and
-       ``make formal`` and ``make lint`` (under 1,000 s) add up to 13,000 to 16,600 slot
-       seconds, or 27 to 35 minutes on 8 cores with every core busy from start to end. The
-       end of ``make test`` runs one test alone (``repair_campaign`` on ``many``, 672 s), so
-       the cores are not all busy, and scheduling alone is unlikely to bring CI under
-       30 minutes. The C++ of the ``many`` and ``default`` builds is the part left to cut.
-       The figures of this change are under Check times in the README.
+     - The aim of 30 minutes is not met after two attempts (compile groups and lighter C++
+       optimization, then one pool of job slots with the targets side by side). The best
+       whole figure is 3,773 s, from a ``.ci/run`` that ran its targets one at a time. The
+       latest ``.ci/run``, with the targets side by side, passed in 4,910 s on a machine that
+       was also running a full-size synthesis, a layout and other builds. Most of the time
+       is the C++ compile of the testbench builds (the two 64-memory builds took 2,694 s and
+       2,803 s in that run) and the mutant builds (``make mutants`` 4,356 s). The C++ of the
+       ``many`` and ``default`` builds is the part left to cut.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence
        proof with eqy or mcy.
-   * - Cover points of the ``slots`` configuration
-     - The nine cover points that the earlier coverage builds missed (slots 5 to 7, all
-       slots running, a group waiting for tokens, the intermittent retest class, a
-       saturated repeat count, and the hold and hold timeout of the fail log) are hit by
-       the tests of the ``slots`` testbench configuration, read from the coverage data of
-       those tests alone. A whole ``make coverage`` run has not been made since they were
-       added.
    * - ``make synth`` at full size
      - Not measured for the whole block. The latest full-size run, with the unit hierarchy
        kept and started from the RTL before the eFuse image change below, was still in

@@ -108,46 +108,40 @@ has passed on the clean build.
 
 ### Check times
 
-The figures below come from a machine shared with a synthesis, a layout and other builds, so
-they are slower than an unloaded machine would give. In the later runs the same steps took
-2.4 to 3.1 times as long as in the earlier ones (`make lint` 43 s and then 134 s, the clean
-`bira` unit run 87 s and then 209 s), so compare within a column, not across. A whole
-`.ci/run` with the targets side by side has not been timed.
-
-| part | earlier run | later run |
-| --- | --- | --- |
-| `.ci/run`, whole | 3,773 s, targets one at a time | not timed |
-| `make test` | 2,278 s, 7 slots | not run again |
-| `many` build, Verilator step | 254 s inside `make test`, a figure that also counted any wait for a slot | 93 s alone (91 CPU s) |
-| `many` build, C++ compile at `-O1` | 1,341 s and 2,175 CPU s, beside the `default` build | stopped after 25 minutes at 4 jobs, with 2,057 CPU s spent and 9 of its 19 evaluation-code objects done |
-| `make mutants`, 4 slots | 2,107 s, 27 killed, 3 survived | 4,029 s, 28 killed, 2 survived (rows 6 and 11, waived), passed |
-| clean `mixed` build of the mutant run, empty cache | 464 s at 2 jobs | 1,071 s from the 4-slot pool |
-| clean `unit_bira` build of the mutant run | 117 s | 229 s |
-| `make lint` | 43 s | 134 s |
+One whole `.ci/run` of the merged tree passed in 4,910 s on a machine that was also running a
+full-size synthesis, a layout and other builds at the same time (load 12 to 20 on 8 cores).
+The times of its targets, run as the three chains above, were lint 174 s, elab 896 s, test
+4,908 s, coverage 2 s (it reuses the test run), formal 360 s and mutants 4,356 s. The C++
+compiles of the testbench builds take most of it: the two 64-memory builds took 2,694 s and
+2,803 s each in that run. The aim of 30 minutes is not met (see Known issues).
 
 ## Measured results
 
-Figures from one run of the merged tree on a machine shared with other work. Figures that
-are still missing, and the targets not yet met, are listed under Known issues.
+The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
+`make elab` come from one `.ci/run` of the merged tree. Targets not yet met are listed under
+Known issues with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 88 of 88 in the whole list, then 65 of 65 on `mixed` after the last tests were added | `make test` |
+| test suite | every test passes | 118 of 118 | `make test` |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
-| test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary (for example 753,664 cycles for a group holding a 16,384-word memory) | `make test` (`test_time`) |
+| test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
 | repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,117 repairable by exhaustive search, 3,117 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
-| line and branch coverage | 90% each | 95.4% of lines, 93.0% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
-| cover points | every point hit | 81 of 90 hit, 9 listed as known misses | `make coverage` |
-| formal | every proof decides | 19 of 19 tasks passed in 199 s, three at a time; two proofs bounded (depth 11 and 30), the others unbounded | `make formal` |
-| mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read); row 16 was killed after it was pointed at the DiagRSMarch stuck-at-1 sweep, in a run of its own | `make mutants` |
+| line and branch coverage | 90% each | 96.0% of lines, 93.7% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| cover points | every point hit | 90 of 90 | `make coverage` |
+| formal | every proof decides | 21 of 21 tasks passed; two proofs bounded (depth 11 and 30), the others unbounded | `make formal` |
+| mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| full-size synthesis | no negative setup slack at 425 MHz, slow corner | not measured, see Known issues | `make synth` |
-| layout build size | under 40,000 cells | 79,666 cells before the arbiter change, so no layout was run | `make synth-pnr` (flat) |
-| layout | routed, no DRC, no negative slack at WC and BC | not run on this RTL | `make pnr` |
+| CI time | 30 minutes | 4,910 s on a loaded machine (see Check times) | `.ci/run` |
+| full-size synthesis | no negative setup slack at 425 MHz, slow corner | SYNTH_RESULT | `make synth` |
+| layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
+| layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped twice on hold at its ports (see Known issues) | `make pnr` |
+| netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
+| netlist March C- | the netlist test matches the model | passed: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
 ## Synthesis and layout
 
