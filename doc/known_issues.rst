@@ -26,16 +26,17 @@ Design
        (the merged repair is already applied). ``poweron_confirm`` and
        ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
        word, where the confirmation run fails as the model predicts.
-   * - Size of the comparator lanes
-     - The 64 comparator lanes of the default build hold about 117,000 flops (Yosys count
-       after ``proc`` and ``opt`` of the flattened default build, not ``make synth``), above
-       the planned 110,000 flops for the whole block. Each lane stores its failing vectors
-       at its own width (one bit for a serial lane), with 12 queue entries (9 reads in
-       flight plus the hold level of 3), two retest holders and two result-store entries.
-       The fail arbiter is sized at the widest parallel lane (144 bits in the default build,
-       32 bits in the layout build, where its flops fell from 2,377 to 721). Cutting the
-       lanes further needs an architecture change, such as sharing the retest holders with
-       the result store.
+   * - Size of the block
+     - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
+       (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
+       The comparator lanes hold 125,513 flops, 4,926 in a 144-bit lane: each lane stores
+       its failing vectors at its own width (one bit for a serial lane) in 12 queue entries
+       (9 reads in flight plus the hold level of 3), two retest holders and two
+       result-store entries, with a 3-bit retest count per bit. The 64 collars take 707,297
+       cells, mostly the write-word and read-stage logic of the wide memories. The fail
+       arbiter is sized at the widest parallel lane (144 bits in the default build). Cutting
+       the lanes further needs an architecture change, such as sharing the retest holders
+       with the result store.
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy
@@ -122,21 +123,20 @@ Checks not yet run or not yet passing
        equivalent by reasoning (reset values that are never read), not by an equivalence
        proof with eqy or mcy.
    * - ``make synth`` at full size
-     - Not measured for the whole block. The latest full-size run, with the unit hierarchy
-       kept and started from the RTL before the eFuse image change below, was still in
-       technology mapping, at the 40th of its 64 comparator lanes, 90 minutes after its
-       start, so there are no full-size slack, path or per-unit figures for the block.
-       The widest structures were synthesized and timed alone at full size, with the flow
-       settings, clock and slow corner of ``make synth`` and 470 ps delays on their ports.
-       The 64-entry fail log had +1,101.4 ps worst setup slack, a 144-bit comparator lane
-       +761.7 ps, group admission over 64 lanes +895.0 ps and the redundancy-analysis event
-       update +1,085.3 ps. The 64-lane fail arbiter had +1,381.1 ps between its own
-       registers, timed without port delays. The merged eFuse image builder failed at 64
-       memories (-18.4 ps between registers, where the scanned memory select fed three
-       chained CRC-32 steps), so it now registers the scanned words before the CRC. After
-       that change, ``rl_repair`` synthesized inside ``rl_top`` at full size, with the
-       other units left empty, had +301.7 ps worst setup slack, through the image header
-       CRC. Paths between units were not timed at full size. The layout build, synthesized
-       with the unit hierarchy kept (``make synth-pnr``, before the arbiter change), had
-       +881.1 ps worst setup slack at the slow corner before placement, its worst paths
-       through the eFuse image CRC.
+     - The first full-size run, with the unit hierarchy and every lane kept, took
+       192 minutes in Yosys on the shared machine, on the RTL before the eFuse image builder
+       gained its register stage. It gives 1,986,153 cells and 188,163 flops (area
+       222,740 um^2): ``rl_ora`` 842,803 cells and 125,513 flops, the 64 collars 707,297
+       and 17,200, ``rl_bira`` 166,642 and 22,996, ``rl_repair`` 126,773 and 8,824,
+       ``rl_sched`` 72,864 and 7,497, ``rl_seq`` 42,043 and 2,688, ``rl_access`` 27,725
+       and 3,443. That is far past the planned 110,000 flops and 400,000 cells, mostly in
+       the comparator lanes (4,926 flops for a 144-bit lane) and the collars. SLACK_TEXT
+       The second run, on the current RTL, was stopped in its elaboration to leave the
+       machine to the CI run, so the image builder change is measured only alone: the
+       merged eFuse image builder failed at 64 memories (-18.4 ps between registers, where
+       the scanned memory select fed three chained CRC-32 steps), and after its register
+       stage ``rl_repair`` inside ``rl_top`` at full size, with the other units left empty,
+       had +301.7 ps worst setup slack. The widest structures timed alone at full size had
+       positive slack (64-entry fail log +1,101.4 ps, 144-bit comparator lane +761.7 ps,
+       group admission +895.0 ps, analysis event update +1,085.3 ps, 64-lane fail arbiter
+       +1,381.1 ps between its registers).
