@@ -33,7 +33,8 @@ Design
        its failing vectors at its own width (one bit for a serial lane) in 12 queue entries
        (9 reads in flight plus the hold level of 3), two retest holders and two
        result-store entries, with a 3-bit retest count per bit. The 64 collars take 707,297
-       cells, mostly the write-word and read-stage logic of the wide memories. The fail
+       cells, about 11,000 cells and 270 flops per collar, so mostly combinational logic;
+       which part of the collar it is has not been analysed. The fail
        arbiter is sized at the widest parallel lane (144 bits in the default build). Cutting
        the lanes further needs an architecture change, such as sharing the retest holders
        with the result store.
