@@ -131,8 +131,14 @@ Checks not yet run or not yet passing
        and 17,200, ``rl_bira`` 166,642 and 22,996, ``rl_repair`` 126,773 and 8,824,
        ``rl_sched`` 72,864 and 7,497, ``rl_seq`` 42,043 and 2,688, ``rl_access`` 27,725
        and 3,443. That is far past the planned 110,000 flops and 400,000 cells, mostly in
-       the comparator lanes (4,926 flops for a 144-bit lane) and the collars. SLACK_TEXT
-       The second run, on the current RTL, was stopped in its elaboration to leave the
+       the comparator lanes (4,926 flops for a 144-bit lane) and the collars. OpenSTA at
+       the slow corner, data pins only and before placement, gives -3,359.9 ps worst setup
+       slack (total -126,952,904 ps). Every listed worst path starts at the core reset
+       synchronizer and ends at a scheduler lane register, because the synchronous reset
+       reaches the data pins of every reset flop through one unbuffered net. A registered
+       reset copy per unit, or a buffer tree before timing, is needed before the logic
+       paths behind it can be seen. Neither was done, so the logic paths of the whole
+       block at full size are not timed. The second run, on the current RTL, was stopped in its elaboration to leave the
        machine to the CI run, so the image builder change is measured only alone: the
        merged eFuse image builder failed at 64 memories (-18.4 ps between registers, where
        the scanned memory select fed three chained CRC-32 steps), and after its register

@@ -137,7 +137,7 @@ Known issues with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes | 4,910 s on a loaded machine (see Check times) | `.ci/run` |
-| full-size synthesis | no negative setup slack at 425 MHz, slow corner | SYNTH_RESULT | `make synth` |
+| full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (first run, RTL before the eFuse image register stage); worst setup slack -3,359.9 ps at the slow corner before placement, on the unbuffered synchronous reset from the reset synchronizer to the scheduler lanes (see Known issues) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
 | layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped twice on hold at its ports (see Known issues) | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
