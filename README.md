@@ -139,7 +139,7 @@ Known issues with their best figures.
 | CI time | 30 minutes | 4,910 s on a loaded machine (see Check times) | `.ci/run` |
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (first run, RTL before the eFuse image register stage); worst setup slack -3,359.9 ps at the slow corner before placement, on the unbuffered synchronous reset from the reset synchronizer to the scheduler lanes (see Known issues) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
-| layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped twice on hold at its ports (see Known issues) | `make pnr` |
+| layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped at pin placement, then on hold at its ports (see Known issues) | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
