@@ -51,22 +51,39 @@ foreach port [all_outputs] {
   }
 }
 
+# Reference pins for the port budgets
+# A port budget counts from a register clock pin inside the block, so after clock tree synthesis
+# the launch or capture outside sits behind the same tree as the registers here, at every corner.
+# Before the tree exists the pin is an ideal clock sink and the budgets count from zero.
+proc reference_options {clock_name} {
+  set pins [all_registers -clock [get_clocks $clock_name] -clock_pins -edge_triggered]
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex $pins 0]]
+}
+set core_reference [reference_options core_clock]
+set tap_reference {}
+if {$has_tck} {
+  set tap_reference [reference_options tck]
+}
+
 # Core clock ports
 if {[llength $core_inputs]} {
-  set_input_delay -clock core_clock -max $core_input_max $core_inputs
-  set_input_delay -clock core_clock -min $core_input_min $core_inputs
+  set_input_delay -clock core_clock -max $core_input_max {*}$core_reference $core_inputs
+  set_input_delay -clock core_clock -min $core_input_min {*}$core_reference $core_inputs
 }
 if {[llength $core_outputs]} {
-  set_output_delay -clock core_clock -max $core_output_max $core_outputs
-  set_output_delay -clock core_clock -min $core_output_min $core_outputs
+  set_output_delay -clock core_clock -max $core_output_max {*}$core_reference $core_outputs
+  set_output_delay -clock core_clock -min $core_output_min {*}$core_reference $core_outputs
 }
 
 # TAP ports
 if {[llength $tap_inputs]} {
-  set_input_delay -clock tck -max $tap_input_max $tap_inputs
-  set_input_delay -clock tck -min $tap_input_min $tap_inputs
+  set_input_delay -clock tck -max $tap_input_max {*}$tap_reference $tap_inputs
+  set_input_delay -clock tck -min $tap_input_min {*}$tap_reference $tap_inputs
 }
 if {[llength $tap_outputs]} {
-  set_output_delay -clock tck -max $tap_output_max $tap_outputs
-  set_output_delay -clock tck -min $tap_output_min $tap_outputs
+  set_output_delay -clock tck -max $tap_output_max {*}$tap_reference $tap_outputs
+  set_output_delay -clock tck -min $tap_output_min {*}$tap_reference $tap_outputs
 }
