@@ -11,12 +11,15 @@ read_sdc $::env(RL_SDC)
 
 # Time data pins only. The reset nets reach every flop without a buffer tree until
 # placement, so their paths and the recovery and removal checks are left to the layout.
+# Every reset path starts at the reset synchronizer or passes the soft-reset net.
 set sta_recovery_removal_checks_enabled 0
-set reset_nets [get_nets -hierarchical -quiet {*u_reset_sync.stage* *soft_reset}]
-if {[llength $reset_nets] == 0} {
-  puts "sta: ERROR reset nets not found in the netlist"
+set reset_cells [get_cells -hierarchical -quiet {*u_reset_sync.stage*}]
+set reset_nets [get_nets -hierarchical -quiet {*soft_reset unit_rst_n}]
+if {[llength $reset_cells] == 0 || [llength $reset_nets] == 0} {
+  puts "sta: ERROR reset synchronizer or reset nets not found in the netlist"
   exit 1
 }
+set_false_path -from $reset_cells
 set_false_path -through $reset_nets
 
 # Report size
