@@ -54,6 +54,62 @@ run a single test with ``python3 dv/run/run_tests.py --config mixed --filter NAM
 that fails because of an open issue stays in the list and is named with its reason in
 ``dv/tests/known_failures.txt``.
 
+Meeting points
+~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/tb_concurrent_tests.svh`` drive two requests at one register, queue or
+log. Where the APB port races the TAP, the test first measures on ``irq`` how many cycles each
+port takes from its start to the register space. It then sweeps the start of the APB transfer
+over the TAP arrival, so that one round of each sweep brings both accesses to the register
+space in the same cycle. The outcome of every round is checked against the order that the
+specification gives. Where the specification leaves the order free, the test checks that
+every request ends exactly once and that the outcome changes only once along the sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Requests that meet
+     - Outcome checked
+     - Test
+   * - APB and TAP write, or one reads while the other writes, ``IRQ_ENABLE``
+     - APB first
+     - ``meet_register_write``
+   * - A clear of ``IRQ_STATUS[1]`` or ``ERROR`` and a rejected access of the other port
+     - APB first, the bit stays set
+     - ``meet_error_clear``
+   * - A clear of ``IRQ_STATUS[0]`` and a completion record
+     - The bit stays set
+     - ``meet_completion_clear``
+   * - APB and TAP command writes at the last free entry, a TAP command at a full queue,
+       and a TAP command against an APB ``CSTAT_POP`` of a full status FIFO
+     - APB first, ``QUEUE_FULL``
+     - ``meet_command_queue``
+   * - ``ABORT`` at every step of the power-on sequence and in its chain shifts
+     - Own statuses, then ``ABORTED``
+     - ``meet_abort_power_on``
+   * - ``ABORT`` at every point of a ``REPAIR_APPLY`` chain shift, commands queued behind
+     - Old or new repairs in every collar together
+     - ``meet_abort_chain``
+   * - ``ABORT`` in the cycle a run ends, a command queued behind
+     - Own status, queue flushed
+     - ``meet_abort_end``
+   * - ``ABORT`` and a TAP reset close together, TAP and APB commands queued
+     - One ``ABORTED`` per command
+     - ``meet_abort_tap_reset``
+   * - ``WATCHDOG`` reached in the cycle a run ends
+     - Order free, the command behind runs
+     - ``meet_watchdog_end``
+   * - TAP reset during a rejected TAP write and during a TAP ``LOG_POP``
+     - Performed once or not at all
+     - ``meet_tap_reset_access``
+   * - APB and TAP pops while the log drains to the stream
+     - Pops do nothing, the stream matches the model
+     - ``meet_stream_pops``
+   * - Microcode writes during a run, and a TAP microcode write against the ``RUN`` write
+     - ``LOCKED``, the run keeps its program
+     - ``meet_ucode_run``
+
 What was run
 ------------
 
