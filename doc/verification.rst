@@ -94,6 +94,9 @@ every request ends exactly once and that the outcome changes only once along the
    * - ``ABORT`` in the cycle a run ends, a command queued behind
      - Own status, queue flushed
      - ``meet_abort_end``
+   * - ``ABORT`` at every cycle of a run whose reads all fail
+     - Reads in flight are logged, one record per read
+     - ``meet_abort_reads``
    * - ``ABORT`` and a TAP reset close together, TAP and APB commands queued
      - One ``ABORTED`` per command
      - ``meet_abort_tap_reset``
@@ -106,6 +109,9 @@ every request ends exactly once and that the outcome changes only once along the
    * - APB and TAP pops while the log drains to the stream
      - Pops do nothing, the stream matches the model
      - ``meet_stream_pops``
+   * - ``CTRL[0]`` set or cleared over APB as the TAP pops, stream stalled
+     - APB first, every record read once
+     - ``meet_stream_switch``
    * - Microcode writes during a run, and a TAP microcode write against the ``RUN`` write
      - ``LOCKED``, the run keeps its program
      - ``meet_ucode_run``

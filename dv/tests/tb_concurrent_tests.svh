@@ -18,6 +18,8 @@ function automatic bit meet_test(input string name);
     "meet_abort_tap_reset": return 1'b1;
     "meet_watchdog_end": return 1'b1;
     "meet_completion_clear": return 1'b1;
+    "meet_stream_switch": return 1'b1;
+    "meet_abort_reads": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -43,8 +45,19 @@ always @(posedge clk) begin
   end
   if (psel && !penable) meet_setup_cycle <= cycle;
   if (repair_busy && !meet_chain_last) meet_chain_starts <= meet_chain_starts + 1;
-  meet_irq_last <= irq;
+  meet_irq_last   <= irq;
   meet_chain_last <= repair_busy;
+end
+
+// Reads of one memory at its SRAM port
+bit meet_count_reads = 1'b0;
+int meet_read_memory = 0;
+int unsigned meet_reads = 0;
+
+always @(posedge clk) begin
+  if (meet_count_reads && sram_ce[meet_read_memory] && !sram_we[meet_read_memory]) begin
+    meet_reads <= meet_reads + 1;
+  end
 end
 
 // Offsets from an APB setup phase or a TAP start to the irq edge that the access causes
@@ -196,9 +209,10 @@ task automatic meet_calibrate();
     meet_tap_edge(REG_IRQ_ENABLE, 32'h2, seen[round][MEET_TAP_WRITE]);
   end
   for (int kind = 0; kind < MEET_OFFSETS; kind++) begin
-    check(seen[0][kind] == seen[1][kind], $sformatf(
-          "offset %s varies: %0d then %0d cycles", meet_offset_e'(kind), seen[0][kind], seen[1][kind]
-          ));
+    check(
+        seen[0][kind] == seen[1][kind], $sformatf(
+        "offset %s varies: %0d then %0d cycles", meet_offset_e'(kind), seen[0][kind], seen[1][kind]
+        ));
     meet_offset[kind] = seen[1][kind];
     note($sformatf("offset %s: %0d cycles", meet_offset_e'(kind), meet_offset[kind]));
   end
@@ -209,6 +223,12 @@ endtask
 // Lead of one sweep round. Round 0 runs at lead 0 and finds base, the lead of equal arrivals.
 function automatic int meet_lead(input int round, input int base);
   return round == 0 ? 0 : base + round - 7;
+endfunction
+
+// One of two words, as a string so that the shorter is not padded
+function automatic string meet_pick(input bit condition, input string when_true,
+                                    input string when_false);
+  return condition ? when_true : when_false;
 endfunction
 
 // ---------------------------------------------------------------------------------------------
@@ -226,7 +246,6 @@ task automatic test_meet_register_write();
   int skew;
   int base = 0;
   int same_cycle = 0;
-  int switches;
   bit last_new;
   if (!BUILD_HAS_TAP) begin
     note("TAP not built, nothing to race");
@@ -252,12 +271,21 @@ task automatic test_meet_register_write();
     skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
     if (round == 0) base = -skew;
     check(!apb_error && completed && !tap_error, $sformatf(
-          "lead %0d: APB error %0b, TAP completed %0b error %0b", lead, apb_error, completed,
-          tap_error));
+          "lead %0d: APB error %0b, TAP completed %0b error %0b",
+          lead,
+          apb_error,
+          completed,
+          tap_error
+          ));
     reg_read(REG_IRQ_ENABLE, value);
     apb_first = value == 32'h4;
-    note($sformatf("write race lead %0d skew %0d: IRQ_ENABLE 0x%0h, %s first", lead, skew, value,
-                   apb_first ? "APB" : "TAP"));
+    note($sformatf(
+         "write race lead %0d skew %0d: IRQ_ENABLE 0x%0h, %s first",
+         lead,
+         skew,
+         value,
+         apb_first ? "APB" : "TAP"
+         ));
     check(value == 32'h2 || value == 32'h4, $sformatf(
           "lead %0d: IRQ_ENABLE 0x%08h is neither write", lead, value));
     check(apb_first == (skew <= 0), $sformatf(
@@ -275,7 +303,6 @@ task automatic test_meet_register_write();
 
   // APB reads while the TAP writes. The read returns the old or the new value, and the new
   // value from some lead on.
-  switches = 0;
   last_new = 1'b0;
   for (int round = 1; round < MEET_ROUNDS; round++) begin
     int lead;
@@ -287,15 +314,14 @@ task automatic test_meet_register_write();
     meet_race(lead, 1'b0, REG_IRQ_ENABLE, 32'h0, apb_data, apb_error, start, setup);
     meet_tap_result(tap_data, tap_error, completed);
     skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
-    check(!apb_error && completed && !tap_error, $sformatf("APB read, lead %0d: an access failed",
-                                                           lead));
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "APB read, lead %0d: an access failed", lead));
     check(apb_data == 32'h2 || apb_data == 32'h4, $sformatf(
           "APB read, lead %0d: read 0x%08h", lead, apb_data));
     new_value = apb_data == 32'h4;
     note($sformatf("APB read lead %0d skew %0d: read 0x%0h", lead, skew, apb_data));
     check(!(last_new && !new_value), $sformatf(
           "APB read, lead %0d: old value read after a new one at a smaller lead", lead));
-    if (new_value != last_new) switches++;
     last_new = new_value;
   end
   reg_expect(REG_IRQ_ENABLE, 32'h4, 32'hFFFF_FFFF, "IRQ_ENABLE after the read sweep");
@@ -313,16 +339,16 @@ task automatic test_meet_register_write();
     meet_race(lead, 1'b1, REG_IRQ_ENABLE, 32'h4, apb_data, apb_error, start, setup);
     meet_tap_result(tap_data, tap_error, completed);
     skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
-    check(!apb_error && completed && !tap_error, $sformatf("TAP read, lead %0d: an access failed",
-                                                           lead));
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "TAP read, lead %0d: an access failed", lead));
     check(tap_data == 32'h2 || tap_data == 32'h4, $sformatf(
           "TAP read, lead %0d: read 0x%08h", lead, tap_data));
     new_value = tap_data == 32'h4;
     note($sformatf("TAP read lead %0d skew %0d: read 0x%0h", lead, skew, tap_data));
     check(!(new_value && !last_new), $sformatf(
           "TAP read, lead %0d: new value read after an old one at a smaller lead", lead));
-    if (skew <= 0) check(new_value, $sformatf("TAP read, skew %0d: read before the APB write",
-                                              skew));
+    if (skew <= 0)
+      check(new_value, $sformatf("TAP read, skew %0d: read before the APB write", skew));
     last_new = new_value;
   end
   reg_write(REG_IRQ_ENABLE, 32'h0);
@@ -366,8 +392,12 @@ task automatic test_meet_error_clear();
     skew = meet_skew(setup, MEET_APB_CLEAR, start, MEET_TAP_REJECT);
     if (round == 0) base = -skew;
     check(!apb_error && completed && tap_error, $sformatf(
-          "IRQ_STATUS clear, lead %0d: APB error %0b, TAP completed %0b error %0b", lead, apb_error,
-          completed, tap_error));
+          "IRQ_STATUS clear, lead %0d: APB error %0b, TAP completed %0b error %0b",
+          lead,
+          apb_error,
+          completed,
+          tap_error
+          ));
     reg_read(REG_IRQ_STATUS, value);
     note($sformatf("IRQ_STATUS clear lead %0d skew %0d: IRQ_STATUS 0x%0h", lead, skew, value));
     check(value[1] == (skew <= 0), $sformatf(
@@ -390,8 +420,8 @@ task automatic test_meet_error_clear();
     meet_race(lead, 1'b1, REG_ERROR, 32'h0, apb_data, apb_error, start, setup);
     meet_tap_result(tap_data, tap_error, completed);
     skew = meet_skew(setup, MEET_APB_CLEAR, start, MEET_TAP_REJECT);
-    check(!apb_error && completed && tap_error, $sformatf("ERROR clear, lead %0d: an access failed",
-                                                          lead));
+    check(!apb_error && completed && tap_error, $sformatf(
+          "ERROR clear, lead %0d: an access failed", lead));
     reg_read(REG_ERROR, value);
     note($sformatf("ERROR clear lead %0d skew %0d: ERROR 0x%08h", lead, skew, value));
     check(value == expected_error || value == 32'h0, $sformatf(
@@ -416,8 +446,12 @@ task automatic test_meet_error_clear();
     skew = meet_skew(setup, MEET_APB_REJECT, start, MEET_TAP_WRITE);
     if (round == 0) base = -skew;
     check(apb_error && completed && !tap_error, $sformatf(
-          "TAP ERROR clear, lead %0d: APB error %0b, TAP completed %0b error %0b", lead, apb_error,
-          completed, tap_error));
+          "TAP ERROR clear, lead %0d: APB error %0b, TAP completed %0b error %0b",
+          lead,
+          apb_error,
+          completed,
+          tap_error
+          ));
     reg_read(REG_ERROR, value);
     note($sformatf("TAP ERROR clear lead %0d skew %0d: ERROR 0x%08h", lead, skew, value));
     check(value == expected_error || value == 32'h0, $sformatf(
@@ -504,12 +538,20 @@ task automatic test_meet_command_queue();
     skew = meet_skew(setup, MEET_APB_COMMAND, start, MEET_TAP_COMMAND);
     if (round == 0) base = -skew;
     apb_first = !apb_error;
-    note($sformatf("command race lead %0d skew %0d: APB %s, TAP %s", lead, skew,
-                   apb_error ? "rejected" : "accepted", tap_error ? "rejected" : "accepted"));
+    note($sformatf(
+         "command race lead %0d skew %0d: APB %s, TAP %s",
+         lead,
+         skew,
+         apb_error ? "rejected" : "accepted",
+         tap_error ? "rejected" : "accepted"
+         ));
     check(completed, $sformatf("lead %0d: TAP command write never completed", lead));
     check(apb_error != tap_error, $sformatf(
-          "lead %0d: APB rejected %0b and TAP rejected %0b with one entry left", lead, apb_error,
-          tap_error));
+          "lead %0d: APB rejected %0b and TAP rejected %0b with one entry left",
+          lead,
+          apb_error,
+          tap_error
+          ));
     check(apb_first == (skew <= 0), $sformatf(
           "skew %0d: the %s command took the last entry", skew, apb_first ? "APB" : "TAP"));
     reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF, $sformatf(
@@ -559,8 +601,12 @@ task automatic test_meet_command_queue();
     meet_race(lead, 1'b1, REG_CSTAT_POP, 32'h1, apb_data, apb_error, start, setup);
     meet_tap_result(tap_data, tap_error, completed);
     skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
-    note($sformatf("pop race lead %0d skew %0d: TAP command %s", lead, skew,
-                   tap_error ? "rejected" : "accepted"));
+    note($sformatf(
+         "pop race lead %0d skew %0d: TAP command %s",
+         lead,
+         skew,
+         tap_error ? "rejected" : "accepted"
+         ));
     check(completed && !apb_error, $sformatf("pop race lead %0d: an access failed", lead));
     if (skew <= 0) begin
       check(!tap_error, $sformatf(
@@ -573,15 +619,15 @@ task automatic test_meet_command_queue();
     if (tap_error) begin
       reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF, $sformatf(
                  "ERROR after a rejected TAP command at lead %0d", lead));
-      sources  = '{SRC_APB, SRC_APB, SRC_APB, SRC_APB};
-      opcodes  = '{CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG};
+      sources = '{SRC_APB, SRC_APB, SRC_APB, SRC_APB};
+      opcodes = '{CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG};
       meet_expect_records(next_number - 4, 4, sources, opcodes, ST_OK, $sformatf(
                           "pop race at lead %0d", lead));
     end else begin
       reg_expect(REG_ERROR, 32'h0, 32'hFFFF_FFFF, $sformatf(
                  "ERROR after an accepted TAP command at lead %0d", lead));
-      sources  = '{SRC_APB, SRC_APB, SRC_APB, SRC_APB, SRC_TAP};
-      opcodes  = '{CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG};
+      sources = '{SRC_APB, SRC_APB, SRC_APB, SRC_APB, SRC_TAP};
+      opcodes = '{CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG};
       meet_expect_records(next_number - 4, 5, sources, opcodes, ST_OK, $sformatf(
                           "pop race at lead %0d", lead));
       next_number++;
@@ -632,21 +678,29 @@ task automatic meet_abort_prefix(input int count, input int unsigned first,
   aborted_at = count;
   for (int index = 0; index < count; index++) begin
     wait_completion(5000, entry);
-    check(entry.valid && entry.number == (first + index) % 256 && entry.source == source &&
-              entry.opcode == opcodes[index], $sformatf(
-          "%s, record %0d: seq %0d source %0d opcode %0d",
-          what,
-          index,
-          entry.number,
-          entry.source,
-          entry.opcode
-          ));
+    check(
+        entry.valid && entry.number == (first + index) % 256 && entry.source == source &&
+              entry.opcode == opcodes[index],
+        $sformatf(
+        "%s, record %0d: seq %0d source %0d opcode %0d",
+        what,
+        index,
+        entry.number,
+        entry.source,
+        entry.opcode
+        ));
     if (entry.status == ST_ABORTED) begin
       if (aborted_at == count) aborted_at = index;
     end else begin
       check(aborted_at == count && entry.status == ST_OK, $sformatf(
-            "%s, record %0d: %s after %0d aborted records", what, index, status_name(entry.status),
-            aborted_at == count ? 0 : index - aborted_at));
+            "%s, record %0d: %s after %0d aborted records",
+            what,
+            index,
+            status_name(
+                entry.status
+            ),
+            aborted_at == count ? 0 : index - aborted_at
+            ));
     end
   end
   pop_completion(entry);
@@ -671,9 +725,9 @@ task automatic test_meet_abort_power_on();
   cmd_opcode_e opcodes[$];
   memory = meet_repair_memory(-1);
   repair = meet_repair_word(memory, 0);
-  blank = '0;
+  blank  = '0;
   fuse_program('{memory}, '{repair});
-  steps = BUILD_HAS_BIRA ? 4 : 3;
+  steps   = BUILD_HAS_BIRA ? 4 : 3;
   opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
   foreach (hits[index]) hits[index] = 0;
 
@@ -696,8 +750,12 @@ task automatic test_meet_abort_power_on();
     check(done, $sformatf("%s: done never rose", what));
     meet_abort_prefix(steps, 0, SRC_AUTO, opcodes, what, aborted_at);
     hits[aborted_at]++;
-    note($sformatf("%s: first aborted step %0d, %0d chain shifts started", what, aborted_at,
-                   meet_chain_starts - chain_starts));
+    note($sformatf(
+         "%s: first aborted step %0d, %0d chain shifts started",
+         what,
+         aborted_at,
+         meet_chain_starts - chain_starts
+         ));
     reg_read(REG_STATUS, value);
     check(value[8] && !value[9] && value[3:0] == 4'h0, $sformatf("%s: STATUS 0x%08h", what, value));
 
@@ -742,10 +800,20 @@ task automatic test_meet_abort_power_on();
     for (int index = 0; index < 3; index++) begin
       completion_t entry;
       wait_completion(3000000, entry);
-      check(entry.valid && entry.number == index && entry.source == SRC_AUTO &&
-                entry.opcode == opcodes[index] && entry.status == ST_OK, $sformatf(
-            "%s, record %0d: seq %0d source %0d opcode %0d %s", what, index, entry.number,
-            entry.source, entry.opcode, status_name(entry.status)));
+      check(
+          entry.valid && entry.number == index && entry.source == SRC_AUTO &&
+                entry.opcode == opcodes[index] && entry.status == ST_OK,
+          $sformatf(
+          "%s, record %0d: seq %0d source %0d opcode %0d %s",
+          what,
+          index,
+          entry.number,
+          entry.source,
+          entry.opcode,
+          status_name(
+              entry.status
+          )
+          ));
     end
     wait (repair_busy);
     wait_cycles(40);
@@ -762,8 +830,13 @@ task automatic test_meet_abort_power_on();
     expect_completion(2000, steps, CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf(
                       "%s: command afterwards", what));
   end
-  note($sformatf("first aborted step: fuse load %0d, apply %0d, run %0d, none %0d", hits[0],
-                 hits[1], hits[2], hits[steps]));
+  note($sformatf(
+       "first aborted step: fuse load %0d, apply %0d, run %0d, none %0d",
+       hits[0],
+       hits[1],
+       hits[2],
+       hits[steps]
+       ));
   check(hits[0] > 0 && hits[1] > 0 && hits[2] > 0, "the sweep did not abort every early step");
 endtask
 
@@ -804,7 +877,8 @@ task automatic test_meet_abort_chain();
     // Load the other image
     fuse_program('{memories[0], memories[1]}, '{words[image][0], words[image][1]});
     submit_ok(command_word(CMD_FUSE_LOAD));
-    expect_completion(5000, next_number, CMD_FUSE_LOAD, SRC_APB, ST_OK, $sformatf("%s: load", what));
+    expect_completion(5000, next_number, CMD_FUSE_LOAD, SRC_APB, ST_OK, $sformatf("%s: load", what
+                      ));
     next_number++;
 
     // Apply it with two commands behind, and abort in the shift
@@ -817,8 +891,8 @@ task automatic test_meet_abort_chain();
     meet_abort_prefix(3, next_number, SRC_APB, opcodes, what, aborted_at);
     next_number += 3;
     wait_idle(2000);
-    check(!repair_busy && !busy, $sformatf("%s: repair_busy %0b busy %0b after the abort", what,
-                                           repair_busy, busy));
+    check(!repair_busy && !busy, $sformatf(
+          "%s: repair_busy %0b busy %0b after the abort", what, repair_busy, busy));
     if (aborted_at == 0) aborted_applies++;
     else completed_applies++;
 
@@ -831,8 +905,16 @@ task automatic test_meet_abort_chain();
       meet_repair_is(memories[index], words[image][index], same);
       new_state &= same;
     end
-    note($sformatf("%s: apply %s, repairs %s", what, aborted_at == 0 ? "aborted" : "completed",
-                   new_state ? "new" : (old_state ? "old" : "mixed")));
+    note($sformatf(
+         "%s: apply %s, repairs %s",
+         what,
+         meet_pick(
+             aborted_at == 0, "aborted", "completed"
+         ),
+         meet_pick(
+             new_state, "new", meet_pick(old_state, "old", "mixed")
+         )
+         ));
     check(old_state || new_state, $sformatf(
           "%s: the memories hold neither the old nor the new repairs together", what));
     if (aborted_at > 0) check(new_state, $sformatf("%s: completed apply left old repairs", what));
@@ -925,8 +1007,8 @@ task automatic test_meet_tap_reset_access();
 
   // Fill the log from one bad read bit: every read of March C- elements 1 to 5 fails once
   memory = meet_log_memory();
-  group = int'(MEM_TABLE[memory].group);
-  depth = int'(MEM_TABLE[memory].depth);
+  group  = int'(MEM_TABLE[memory].group);
+  depth  = int'(MEM_TABLE[memory].depth);
   for (int element = 1; element <= 5; element++) begin
     for (int address = 0; address < depth && expected.size() < DEFAULT_FIFO_DEPTH; address++) begin
       record = '0;
@@ -964,8 +1046,8 @@ task automatic test_meet_tap_reset_access();
     if (value[7:0] == count_before - 1) begin
       performed++;
       tap_read(REG_LOG_VALID, value);
-      check(value == 32'h1, $sformatf("delay %0d: TAP LOG_VALID 0x%08h after its pop", delay,
-                                      value));
+      check(value == 32'h1, $sformatf("delay %0d: TAP LOG_VALID 0x%08h after its pop", delay, value
+            ));
       tap_read(REG_LOG_LO, low);
       tap_read(REG_LOG_HI, high);
       seen.push_back({high, low});
@@ -990,8 +1072,8 @@ task automatic test_meet_tap_reset_access();
   foreach (seen[index]) begin
     int found[$];
     found = expected.find_first_index(item) with (item == seen[index]);
-    if (found.size() == 0) check(1'b0, $sformatf("unexpected or repeated record 0x%016h",
-                                                 seen[index]));
+    if (found.size() == 0)
+      check(1'b0, $sformatf("unexpected or repeated record 0x%016h", seen[index]));
     else expected.delete(found[0]);
   end
   foreach (expected[index]) check(1'b0, $sformatf("record 0x%016h missing", expected[index]));
@@ -1099,8 +1181,12 @@ task automatic test_meet_stream_pops();
           if (skew == 0) same_cycle++;
           note($sformatf("pop %0d lead %0d skew %0d", pops, lead, skew));
           check(!apb_error && completed && !tap_error, $sformatf(
-                "pop %0d: APB error %0b, TAP completed %0b error %0b", pops, apb_error, completed,
-                tap_error));
+                "pop %0d: APB error %0b, TAP completed %0b error %0b",
+                pops,
+                apb_error,
+                completed,
+                tap_error
+                ));
         end else begin
           apb.write(REG_LOG_POP, 32'h1, apb_error);
           check(!apb_error, $sformatf("pop %0d: APB error", pops));
@@ -1133,8 +1219,12 @@ task automatic test_meet_stream_pops();
     tap_read(REG_LOG_LO, low);
     tap_read(REG_LOG_HI, high);
     check({high, low} == tap_record, $sformatf(
-          "TAP holding register 0x%016h after the streamed run, 0x%016h before", {high, low},
-          tap_record));
+          "TAP holding register 0x%016h after the streamed run, 0x%016h before",
+          {
+            high, low
+          },
+          tap_record
+          ));
   end
   reg_expect(REG_ERROR, 32'h0, 32'hFFFF_FFFF, "ERROR after the streamed run");
 
@@ -1212,8 +1302,12 @@ task automatic test_meet_ucode_run();
   model_ref.predict(int'(mask), tb_model_pkg::PROGRAM_UCODE, 0);
   old_expected = model_ref.expected;
   old_observations = model_ref.observations;
-  note($sformatf("memory %0d: %0d observations with the old program, %0d with the new",
-                 memory, old_observations, new_observations));
+  note($sformatf(
+       "memory %0d: %0d observations with the old program, %0d with the new",
+       memory,
+       old_observations,
+       new_observations
+       ));
 
   // A run with TAP and APB microcode writes during it: each is locked, and the run keeps its
   // program
@@ -1242,7 +1336,8 @@ task automatic test_meet_ucode_run();
   model_ref.expected = old_expected;
   model_ref.observations = old_observations;
   errors = model_ref.check_log(records, 64'(value), "run with microcode writes");
-  check(errors == 0, $sformatf("run with microcode writes: %0d differences from the model", errors));
+  check(errors == 0, $sformatf("run with microcode writes: %0d differences from the model", errors
+        ));
 
   // The TAP writes element 1 as APB writes the RUN command. With the command first, the write
   // meets the lock.
@@ -1268,12 +1363,19 @@ task automatic test_meet_ucode_run();
       check(entry.valid && entry.status == ST_OK, $sformatf("lead %0d: run did not end OK", lead));
       reg_read(REG_UCODE + 12'h8, value);
       applied = value == new_ops;
-      note($sformatf("acceptance race lead %0d skew %0d: TAP write %s", lead, skew,
-                     applied ? "applied" : "locked"));
+      note($sformatf(
+           "acceptance race lead %0d skew %0d: TAP write %s",
+           lead,
+           skew,
+           meet_pick(
+               applied, "applied", "locked"
+           )
+           ));
       check(applied == !tap_error && (applied || value == old_ops), $sformatf(
             "lead %0d: UCODE_OPS[1] 0x%08h with TAP error flag %0b", lead, value, tap_error));
-      if (skew <= 0) check(!applied, $sformatf(
-            "skew %0d: microcode written after the command was accepted", skew));
+      if (skew <= 0)
+        check(!applied, $sformatf("skew %0d: microcode written after the command was accepted", skew
+              ));
       if (round > 0) begin
         check(!(applied_before && !applied), $sformatf(
               "lead %0d: write locked after an applied write at a smaller lead", lead));
@@ -1290,10 +1392,10 @@ task automatic test_meet_ucode_run();
       reg_read(REG_DROP_COUNT, value);
       model_ref.expected = applied ? new_expected : old_expected;
       model_ref.observations = applied ? new_observations : old_observations;
-      errors = model_ref.check_log(records, 64'(value), $sformatf("acceptance race lead %0d", lead
-                                   ));
-      check(errors == 0, $sformatf("acceptance race lead %0d: %0d differences from the model",
-                                   lead, errors));
+      errors =
+          model_ref.check_log(records, 64'(value), $sformatf("acceptance race lead %0d", lead));
+      check(errors == 0, $sformatf(
+            "acceptance race lead %0d: %0d differences from the model", lead, errors));
     end
     check(same_cycle > 0, "no command and microcode write reached the register space in one cycle");
     reg_write(REG_UCODE + 12'h8, old_ops);
@@ -1328,8 +1430,8 @@ task automatic test_meet_ucode_run();
     check(entry.valid && entry.status == ST_OK, $sformatf("delay %0d: run did not end OK", delay));
     model_clear_log();
   end
-  note($sformatf("writes around the end of a run: %0d locked, %0d applied", locked_count,
-                 applied_count));
+  note($sformatf(
+       "writes around the end of a run: %0d locked, %0d applied", locked_count, applied_count));
   check(locked_count > 0 && applied_count > 0, "the sweep did not reach both outcomes");
   reg_write(REG_UCODE + 12'h8, old_ops);
   tb_fault_pkg::fault_clear();
@@ -1358,14 +1460,22 @@ task automatic test_meet_abort_end();
     wait_cycles(delay);
     reg_write(REG_ABORT, 32'h1);
     wait_completion(5000, entry);
-    check(entry.valid && entry.number == next_number % 256 && entry.opcode == CMD_RUN &&
-              (entry.status == ST_OK || entry.status == ST_ABORTED), $sformatf(
-          "delay %0d: run record seq %0d opcode %0d %s", delay, entry.number, entry.opcode,
-          status_name(entry.status)));
+    check(
+        entry.valid && entry.number == next_number % 256 && entry.opcode == CMD_RUN &&
+              (entry.status == ST_OK || entry.status == ST_ABORTED),
+        $sformatf(
+        "delay %0d: run record seq %0d opcode %0d %s",
+        delay,
+        entry.number,
+        entry.opcode,
+        status_name(
+            entry.status
+        )
+        ));
     if (entry.status == ST_OK) ok_count++;
     else aborted_count++;
-    expect_completion(5000, (next_number + 1) % 256, CMD_FUSE_LOAD, SRC_APB, ST_ABORTED,
-                      $sformatf("delay %0d: fuse load behind the run", delay));
+    expect_completion(5000, (next_number + 1) % 256, CMD_FUSE_LOAD, SRC_APB, ST_ABORTED, $sformatf(
+                      "delay %0d: fuse load behind the run", delay));
     pop_completion(entry);
     check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
     next_number += 2;
@@ -1414,16 +1524,15 @@ task automatic test_meet_abort_tap_reset();
     meet_expect_records(next_number, 3, sources, opcodes, ST_ABORTED, $sformatf(
                         "abort %0d cycles after a TAP reset", delay));
     next_number += 3;
-    reg_expect(REG_STATUS, 32'h0, 32'h1F, $sformatf("STATUS, abort %0d cycles after a TAP reset",
-                                                    delay));
+    reg_expect(REG_STATUS, 32'h0, 32'h1F, $sformatf(
+               "STATUS, abort %0d cycles after a TAP reset", delay));
   end
 
   // The block works afterwards from both ports
   tap_write(REG_CMD, command_word(CMD_CLEAR_LOG));
   expect_completion(2000, next_number, CMD_CLEAR_LOG, SRC_TAP, ST_OK, "TAP command afterwards");
   submit_ok(command_word(CMD_CLEAR_LOG));
-  expect_completion(2000, next_number + 1, CMD_CLEAR_LOG, SRC_APB, ST_OK,
-                    "APB command afterwards");
+  expect_completion(2000, next_number + 1, CMD_CLEAR_LOG, SRC_APB, ST_OK, "APB command afterwards");
 endtask
 
 // WATCHDOG swept across the length of a run with a command queued behind. The run ends OK or
@@ -1442,9 +1551,11 @@ task automatic test_meet_watchdog_end();
     submit_ok(long_run_word(group));
     submit_ok(command_word(CMD_CLEAR_LOG));
     wait_completion(5000, entry);
-    check(entry.valid && entry.number == next_number % 256 &&
-              (entry.status == ST_OK || entry.status == ST_TIMEOUT), $sformatf(
-          "WATCHDOG %0d: run record seq %0d %s", limit, entry.number, status_name(entry.status)));
+    check(
+        entry.valid && entry.number == next_number % 256 &&
+              (entry.status == ST_OK || entry.status == ST_TIMEOUT),
+        $sformatf(
+        "WATCHDOG %0d: run record seq %0d %s", limit, entry.number, status_name(entry.status)));
     check(!(ok_before && entry.status == ST_TIMEOUT), $sformatf(
           "WATCHDOG %0d: TIMEOUT after an OK run at a smaller limit", limit));
     if (entry.status == ST_OK) begin
@@ -1498,8 +1609,11 @@ task automatic test_meet_completion_clear();
   end
   check(event_offset[0] == event_offset[1], $sformatf(
         "completion offset varies: %0d then %0d cycles", event_offset[0], event_offset[1]));
-  note($sformatf("command setup to completion irq %0d cycles, clear setup to irq fall %0d",
-                 event_offset[1], clear_offset));
+  note($sformatf(
+       "command setup to completion irq %0d cycles, clear setup to irq fall %0d",
+       event_offset[1],
+       clear_offset
+       ));
 
   // Sweep the clear across the completion
   for (int round = 0; round < MEET_ROUNDS; round++) begin
@@ -1523,6 +1637,264 @@ task automatic test_meet_completion_clear();
   end
   check(same_cycle > 0, "no clear met a completion in one cycle");
   reg_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Stream enable against a TAP pop
+
+// Read the TAP holding register and keep its record when it is a new one
+task automatic meet_take_tap_record(inout logic [63:0] last, ref logic [63:0] seen[$],
+                                    output bit popped);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  tap_read(REG_LOG_VALID, value);
+  tap_read(REG_LOG_LO, low);
+  tap_read(REG_LOG_HI, high);
+  popped = value[0] && {high, low} != last;
+  if (popped) begin
+    seen.push_back({high, low});
+    last = {high, low};
+  end
+endtask
+
+// APB sets or clears CTRL[0] as the TAP pops, with the stream stalled. With the APB write
+// first, a pop after the stream was switched on does nothing, and a pop after it was switched
+// off takes the log head. No record is lost or taken twice.
+task automatic test_meet_stream_switch();
+  logic [31:0] value;
+  logic [31:0] apb_data;
+  logic [31:0] tap_data;
+  logic [63:0] expected[$];
+  logic [63:0] seen[$];
+  logic [63:0] last;
+  record_t record;
+  bit apb_error;
+  bit tap_error;
+  bit completed;
+  bit popped;
+  longint unsigned start;
+  longint unsigned setup;
+  int skew;
+  int base = 0;
+  int memory;
+  int group;
+  int depth;
+  int same_cycle = 0;
+  completion_t entry;
+  if (!BUILD_HAS_TAP) begin
+    note("TAP not built, nothing to race");
+    return;
+  end
+  meet_calibrate();
+
+  // Two bad read bits on the shallowest parallel memory: every read of March C- elements 1
+  // to 5 fails in both
+  memory = meet_log_memory();
+  group  = int'(MEM_TABLE[memory].group);
+  depth  = int'(MEM_TABLE[memory].depth);
+  for (int element = 1; element <= 5; element++) begin
+    for (int address = 0; address < depth; address++) begin
+      for (int bit_index = 1; bit_index <= 2; bit_index++) begin
+        record = '0;
+        record.memory = MEM_ID_W'(memory);
+        record.address = ADDR_W'(address);
+        record.bit_index = BIT_W'(bit_index);
+        record.element = ELEM_W'(element);
+        expected.push_back(64'(record));
+      end
+    end
+  end
+  check(expected.size() <= DEFAULT_FIFO_DEPTH && expected.size() >= 2 * MEET_ROUNDS,
+        "configuration has no memory of a fitting size");
+  reg_write(REG_CTRL, 32'h0);
+  sink.clear();
+  sink.set_stalled();
+  submit_ok(command_word(CMD_CLEAR_LOG));
+  wait_completion(2000, entry);
+  rdata_flip[memory] = DATA_W'(6);
+  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+  wait_completion(march_c_cycles(group), entry);
+  rdata_flip[memory] = '0;
+  check(entry.valid && entry.status == ST_OK, "March C- did not end OK");
+  reg_expect(REG_LOG_COUNT, 32'(expected.size()), 32'hFFFF_FFFF, "LOG_COUNT after the run");
+  last = '0;
+
+  // Switch the stream on as the TAP pops
+  for (int round = 0; round < MEET_ROUNDS; round++) begin
+    int lead;
+    lead = meet_lead(round, base);
+    meet_tap_prepare(1'b1, REG_LOG_POP, 32'h1);
+    wait_cycles(8);
+    meet_race(lead, 1'b1, REG_CTRL, 32'h1, apb_data, apb_error, start, setup);
+    meet_tap_result(tap_data, tap_error, completed);
+    skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
+    if (round == 0) base = -skew;
+    if (skew == 0) same_cycle++;
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "stream on, lead %0d: an access failed", lead));
+    reg_write(REG_CTRL, 32'h0);
+    meet_take_tap_record(last, seen, popped);
+    note($sformatf(
+         "stream on lead %0d skew %0d: TAP pop %s",
+         lead,
+         skew,
+         meet_pick(
+             popped, "took a record", "did nothing"
+         )
+         ));
+    check(popped == (skew > 0), $sformatf(
+          "stream switched on at skew %0d from a TAP pop: the pop %s",
+          skew,
+          meet_pick(
+              popped, "took a record", "did nothing"
+          )
+          ));
+  end
+
+  // Switch the stream off as the TAP pops
+  for (int round = 1; round < MEET_ROUNDS; round++) begin
+    int lead;
+    lead = meet_lead(round, base);
+    reg_write(REG_CTRL, 32'h1);
+    meet_tap_prepare(1'b1, REG_LOG_POP, 32'h1);
+    wait_cycles(8);
+    meet_race(lead, 1'b1, REG_CTRL, 32'h0, apb_data, apb_error, start, setup);
+    meet_tap_result(tap_data, tap_error, completed);
+    skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
+    if (skew == 0) same_cycle++;
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "stream off, lead %0d: an access failed", lead));
+    meet_take_tap_record(last, seen, popped);
+    note($sformatf(
+         "stream off lead %0d skew %0d: TAP pop %s",
+         lead,
+         skew,
+         meet_pick(
+             popped, "took a record", "did nothing"
+         )
+         ));
+    check(popped == (skew <= 0), $sformatf(
+          "stream switched off at skew %0d from a TAP pop: the pop %s",
+          skew,
+          meet_pick(
+              popped, "took a record", "did nothing"
+          )
+          ));
+  end
+  check(same_cycle > 0, "no stream switch met a TAP pop in one cycle");
+
+  // Drain to the stream and compare the multiset
+  sink.set_ready();
+  reg_write(REG_CTRL, 32'h1);
+  model_drain_stream(20000);
+  foreach (sink.records[index]) seen.push_back(sink.records[index]);
+  reg_write(REG_CTRL, 32'h0);
+  check(sink.protocol_errors == 0, $sformatf("%0d stream protocol errors", sink.protocol_errors));
+  check(seen.size() == expected.size(), $sformatf(
+        "%0d records read, %0d expected", seen.size(), expected.size()));
+  foreach (seen[index]) begin
+    int found[$];
+    found = expected.find_first_index(item) with (item == seen[index]);
+    if (found.size() == 0)
+      check(1'b0, $sformatf("unexpected or repeated record 0x%016h", seen[index]));
+    else expected.delete(found[0]);
+  end
+  foreach (expected[index]) check(1'b0, $sformatf("record 0x%016h missing", expected[index]));
+  reg_read(REG_DROP_COUNT, value);
+  check(value == 0, $sformatf("DROP_COUNT %0d", value));
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Abort against reads in flight
+
+// ABORT at every cycle of a short March C- run in which every read fails in one bit. Reads in
+// flight at the abort are still compared and logged, so the log holds one record for every
+// read seen at the SRAM port.
+task automatic test_meet_abort_reads();
+  logic [31:0] value;
+  logic [31:0] verdicts[8];
+  logic [63:0] records[$];
+  int memory;
+  int group;
+  int depth;
+  int unsigned ok_count = 0;
+  int unsigned aborted_count = 0;
+  int bit_index = 1;
+  completion_t entry;
+  model_setup();
+  memory = meet_log_memory();
+  group  = int'(MEM_TABLE[memory].group);
+  depth  = int'(MEM_TABLE[memory].depth);
+  model_only_lanes('{memory});
+  reg_write(REG_CTRL, 32'h0);
+  meet_read_memory = memory;
+  note($sformatf("memory %0d of %0d words alone in group %0d", memory, depth, group));
+
+  for (int delay = 0; delay < 12 * depth + 40; delay++) begin
+    bit aborted;
+    submit_ok(command_word(CMD_CLEAR_LOG));
+    wait_completion(2000, entry);
+    rdata_flip[memory] = DATA_W'(1) << bit_index;
+    meet_reads = 0;
+    meet_count_reads = 1'b1;
+    submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+    wait_cycles(delay);
+    reg_write(REG_ABORT, 32'h1);
+    wait_completion(march_c_cycles(group), entry);
+    check(entry.valid && (entry.status == ST_OK || entry.status == ST_ABORTED), $sformatf(
+          "delay %0d: run ended %s", delay, status_name(entry.status)));
+    aborted = entry.status == ST_ABORTED;
+    if (aborted) aborted_count++;
+    else ok_count++;
+    wait_cycles(50);
+    meet_count_reads   = 1'b0;
+    rdata_flip[memory] = '0;
+
+    // One record per read, each for the bad bit of a read element
+    records.delete();
+    model_pop_log(records);
+    reg_read(REG_DROP_COUNT, value);
+    check(records.size() == meet_reads && value == 0, $sformatf(
+          "delay %0d: %0d records for %0d reads, %0d dropped",
+          delay,
+          records.size(),
+          meet_reads,
+          value
+          ));
+    foreach (records[index]) begin
+      check(
+          records[index][5:0] == memory && records[index][27:20] == bit_index &&
+                records[index][32:28] >= 1 && records[index][32:28] <= 5 &&
+                records[index][19:6] < depth && records[index][55:48] == 0,
+          $sformatf("delay %0d: record 0x%016h", delay, records[index]));
+    end
+    if (!aborted)
+      check(meet_reads == 5 * depth, $sformatf(
+            "delay %0d: run ended OK after %0d reads", delay, meet_reads));
+
+    // A memory stopped before its last read is incomplete. The verdict of a memory whose
+    // group ended before the abort is not checked here.
+    read_verdicts(verdicts);
+    if (aborted && meet_reads < 5 * depth) begin
+      check(verdict_of(verdicts, memory) == VERDICT_INCOMPLETE, $sformatf(
+            "delay %0d: memory stopped after %0d reads has verdict %0d",
+            delay,
+            meet_reads,
+            verdict_of(
+                verdicts, memory
+            )
+            ));
+    end else if (aborted) begin
+      note(
+          $sformatf(
+          "delay %0d: aborted after the last read, verdict %0d", delay, verdict_of(verdicts, memory)
+          ));
+    end
+  end
+  note($sformatf("%0d runs ended OK, %0d ABORTED", ok_count, aborted_count));
+  check(ok_count > 0 && aborted_count > 0, "the sweep did not reach both outcomes");
+  model_all_lanes();
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1620,6 +1992,22 @@ initial begin : run_meet_completion_clear
   wait (dispatch_ready);
   if (test_name == "meet_completion_clear") begin
     test_meet_completion_clear();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_stream_switch
+  wait (dispatch_ready);
+  if (test_name == "meet_stream_switch") begin
+    test_meet_stream_switch();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_abort_reads
+  wait (dispatch_ready);
+  if (test_name == "meet_abort_reads") begin
+    test_meet_abort_reads();
     dispatch_done = 1'b1;
   end
 end
