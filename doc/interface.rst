@@ -303,8 +303,8 @@ until the last queued or running command has ended (the autostart sequence inclu
      -
      - 0
      - [0] command running, [3:1] commands queued, [4] locked, [5] completion record
-       available, [6] fail log not empty, [7] log overflow (sticky), [8] power-on sequence
-       done, [9] power-on sequence running
+       available, [6] a record can be popped (fail log not empty and ``CTRL[0]`` clear),
+       [7] log overflow (sticky), [8] power-on sequence done, [9] power-on sequence running
    * - 0x018
      - ``CSTAT``
      - RO
@@ -317,15 +317,17 @@ until the last queued or running command has ended (the autostart sequence inclu
      - WO
      -
      -
-     - Any write removes the head of the completion-status FIFO
+     - Any write removes the head of the completion-status FIFO. A write while the FIFO is
+       empty does nothing
    * - 0x020
      - ``ERROR``
      - WC
      -
      - 0
-     - [7:0] last rejection or error code, [23:8] count of rejections and errors (every
+     - [7:0] code of the last rejected access or command, [23:8] count of rejections (every
        rejected command, locked write and bad-address error, saturating at 65,535).
-       Any write clears the register
+       Completion codes such as ``FUSE_CRC`` are not recorded here. Any write clears the
+       register
    * - 0x024
      - ``IRQ_STATUS``
      - RW1C
@@ -375,7 +377,7 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RO
      -
      - 0
-     - [7:0] records in the fail log
+     - [6:0] records in the fail log
    * - 0x048
      - ``DROP_COUNT``
      - RO
@@ -387,7 +389,8 @@ until the last queued or running command has ended (the autostart sequence inclu
      - WO
      -
      -
-     - Any write moves the log head into this source's holding register
+     - Any write moves the log head into this source's holding register. The write does
+       nothing while ``CTRL[0]`` is set
    * - 0x054
      - ``LOG_LO``
      - RO
@@ -405,7 +408,8 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RO
      -
      - 0
-     - [0] the holding register holds a record
+     - [0] the holding register holds a record. A pop from an empty log clears the bit,
+       and ``LOG_LO`` and ``LOG_HI`` keep their content
    * - 0x060, 0x064
      - ``FAIL_LO``, ``FAIL_HI``
      - RO
@@ -417,7 +421,9 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RO
      -
      - 0
-     - Memories tested by the last run that included them
+     - Memories 0 to 31 and 32 to 63 that have been in a run since the last core or soft
+       reset (1 = tested). A bit is set when a run that includes the memory's enabled lane
+       starts, also when that run is later aborted
    * - 0x080 + 4n
      - ``VERDICT[n]``
      - RO
@@ -455,13 +461,15 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RO
      -
      - 0
-     - Word ``IMAGE_INDEX`` of the last merged image
+     - Word ``IMAGE_INDEX`` of the last merged image, 0 at or past ``IMAGE_LEN``
    * - 0x0D8
      - ``IMAGE_LEN``
      - RO
      -
      - 0
-     - [7:0] words in the last merged image, 0 before the first apply
+     - [7:0] words in the last merged image (3 per entry plus 2). It reads 0 after a core
+       or soft reset until an apply that is not aborted ends. It is cleared when an apply
+       activates its words, so an apply aborted after that point leaves it at 0
    * - 0x0DC
      - ``SPARE_DEFECT``
      - RO
