@@ -58,6 +58,10 @@
 #define RL_REPAIR_SEL_MASK     0x3Fu
 #define RL_IMAGE_INDEX_MASK    0xFFu
 
+/* Field masks of the counters */
+#define RL_LOG_COUNT_MASK      0x7Fu
+#define RL_IMAGE_LEN_MASK      0xFFu
+
 /* ID fields */
 #define RL_ID_MAGIC          0x524Cu
 #define RL_ID_VERSION_1      1u
@@ -104,6 +108,9 @@
 /* ERROR fields */
 #define RL_ERROR_CODE(v)     ((v) & 0xFFu)
 #define RL_ERROR_COUNT(v)    (((v) >> 8) & 0xFFFFu)
+
+/* LOG_VALID fields */
+#define RL_LOG_VALID_HELD    (1u << 0)
 
 /* IRQ bits */
 #define RL_IRQ_COMPLETION    (1u << 0)
