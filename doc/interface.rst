@@ -252,7 +252,8 @@ cleared whole by any write, whatever its data and strobes. In a RW1C register, a
 ``LOG_POP``) needs all of ``pstrb``. Any access to an
 unmapped offset, a write to an RO register, an unprivileged write, or a write to a WO
 register without all strobes completes with ``pslverr``, records ``BAD_ADDRESS`` in the
-error register and changes nothing else. A write to a locked register completes with
+error register and changes nothing else. A read of an unmapped offset returns 0. A write
+to a locked register completes with
 ``pslverr``, records ``LOCKED`` in the error register and changes nothing else. An
 unprivileged write to a locked register is reported as ``BAD_ADDRESS``. The "Lock" column marks the registers locked from the acceptance of a command
 until the last queued or running command has ended (the autostart sequence included).
@@ -1245,11 +1246,12 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register.
      - 1-bit bypass. Every other code selects BYPASS too
 
 ``REGACC`` is shifted least significant bit first. Bits shifted in: [31:0] write data,
-[43:32] register offset, [44] write, [45] go. At Update-DR with go set, one register access
-is sent to the core. Bits captured at Capture-DR: [31:0] read data of the last completed
-access, [32] an access has completed since the last capture, [33] that access was rejected
-(as ``pslverr``), [34] the core is out of reset, [35] an access is still pending, [36] an
-update was discarded because an access was pending (sticky until the next capture).
+[43:32] register offset (bits 33:32 ignored), [44] write, [45] go. At Update-DR with go set,
+one register access is sent to the core. Bits captured at Capture-DR: [31:0] read data of
+the last completed access (0 for a write or a rejected access), [32] an access has completed
+since the last capture, [33] that access was rejected (as ``pslverr``), [34] the core is
+out of reset, [35] an access is still pending, [36] an update was discarded because an
+access was pending (sticky until the next capture).
 
 The core never waits for TCK. The TAP's request is carried by a request and acknowledge
 handshake whose payload stays stable while the request is pending. An access reaching the
