@@ -234,6 +234,11 @@ controller, its instruction register and the shift stage of the REGACC register.
        TAP access in flight when the TAP is reset is either completed once or not at all,
        never twice.
 
+A soft reset also clears the merged image (``IMAGE_LEN`` reads 0) and discards a record
+waiting on ``rec_data``, so ``rec_valid`` falls without a transfer. It does not start the
+power-on sequence again. ``done`` keeps its value while ``mem_verdict`` returns to not
+tested.
+
 The first APB access after the core leaves reset may start in the first cycle after
 ``rst_n`` has been synchronized. Its ``pready`` is then the first that goes high. Every APB
 transfer has wait states, and their number is not fixed. A command write completes within
@@ -494,6 +499,20 @@ Offsets of ``LANE`` and ``UCODE`` entries past the built sizes are unmapped. The
 reaches the same registers. ``LOG_LO``, ``LOG_HI`` and ``LOG_VALID`` read the holding
 register of the source that reads them (APB or TAP).
 
+The register file performs one access at a time, whichever port it comes from, and leaves
+the cycle after each access idle. Every access therefore sees the effects of the accesses
+performed before it, the lock and the command checks included. ``ERROR`` is changed only by
+accesses, so a clear and a new error take effect in the order of their accesses. A write
+that clears an ``IRQ_STATUS`` bit in the cycle in which its event sets it leaves the bit
+set. ``IRQ_STATUS[2]`` is set when the overflow flag rises. Once you have cleared it, it is
+set again only after ``CLEAR_LOG`` or a soft reset has cleared the flag and a record has
+been dropped again.
+
+Both ports share the completion-status FIFO. A ``CSTAT_POP`` removes the record that is the
+head when the pop is performed, which is not the record that its port read last when the
+other port has popped in between. A pop that finds the FIFO empty does nothing and
+completes without an error.
+
 Commands
 --------
 
@@ -568,16 +587,32 @@ the eFuse image. ``REPAIR_APPLY`` shifts repair words into every collar and veri
 ``CLEAR_LOG`` empties the fail log, zeroes ``DROP_COUNT``, clears the overflow flag and
 both holding registers. ``SOFT_RESET`` is described under Clocks and resets.
 
+Commands are accepted in the order in which their writes are performed. Of two ``CMD``
+writes that reach the register space in one cycle, the APB write therefore takes the lower
+sequence number, and the TAP write is checked against the state after it (for example
+``QUEUE_FULL`` when the APB command took the last entry).
+
 A write of 1 to ``ABORT`` stops the running command and flushes the queue. The stopped
 command and every flushed command post ``ABORTED``, in sequence order. Reads already in
 flight when a run is aborted are still compared and logged. An abort with nothing queued
 or running does nothing. Abort is never queued and is not subject to the validation
 checks. Like every write, the ``ABORT`` write needs ``pprot[0] = 1`` and all strobes.
 
+An abort acts on the commands that are queued or running when it is performed. A command
+accepted after it is not flushed, even when the stopped command has not posted yet, and it
+runs once that command has ended. An abort performed before the cycle in which a command
+ends makes the command post ``ABORTED``, also when it comes too late to stop anything (for
+example after the last group of a run has ended while the analysis finishes). The results
+are then those of a completed command, and the verdicts show which memories were stopped.
+
 A run whose cycle count since it started reaches ``WATCHDOG`` is stopped in the same way
 as an abort and posts ``TIMEOUT``. Unlike an abort, a timeout does not flush the queue, and
 the commands behind the run still run. ``FUSE_LOAD`` waits at most 256 cycles for each
 acknowledge. ``REPAIR_APPLY`` takes a fixed number of cycles set by the chain length.
+
+The first stop of a run decides its status. When the watchdog and an abort or a TAP reset
+stop a run in the same cycle, the run posts ``TIMEOUT``, and an abort still flushes the
+queue.
 
 Status codes
 ~~~~~~~~~~~~
@@ -989,11 +1024,12 @@ record's observation count (1 plus its repeat count) instead of adding an entry.
 the log, read as a multiset in which each record counts 1 plus its repeat count, does not
 depend on when or how fast it is read.
 
-A record that finds the log full and matches no entry is dropped. Observations beyond a
-repeat count of 255 are dropped. Every dropped observation is added to ``DROP_COUNT`` and
-sets the sticky overflow flag (``STATUS[7]``, ``IRQ_STATUS[2]``). So the failing
-observations handed to the log always equal the sum over logged records of 1 plus the
-repeat count plus ``DROP_COUNT``.
+A record that finds the log full and matches no entry is dropped. The log still counts as
+full in the cycle in which its head leaves, so a record that meets that cycle and matches no
+entry is dropped too. Observations beyond a repeat count of 255 are dropped. Every dropped
+observation is added to ``DROP_COUNT`` and sets the sticky overflow flag (``STATUS[7]``,
+``IRQ_STATUS[2]``). So the failing observations handed to the log always equal the sum over
+logged records of 1 plus the repeat count plus ``DROP_COUNT``.
 
 With the drop policy, records are dropped at once when the log is full. With the hold
 policy, the running groups stop issuing while the log is full, for up to ``HOLD_TIMEOUT``
@@ -1015,6 +1051,8 @@ The stream has one output register. The record waiting on ``rec_data`` has alrea
 the log: ``LOG_COUNT`` does not count it, a new record of its key starts a new entry, and it
 is still offered after ``CTRL[0]`` is cleared. With ``rec_ready`` held low, the log and the
 stream together therefore keep ``FIFO_DEPTH`` + 1 records before records are dropped.
+``CLEAR_LOG`` and a soft reset discard the record waiting on ``rec_data``, and
+``rec_valid`` then falls without a transfer.
 
 With ``CTRL[0]`` clear, ``rec_valid`` stays low and each source pops through its own
 holding register. A write to ``LOG_POP`` moves the head into the holding register of the
@@ -1024,6 +1062,10 @@ again. A record popped by the TAP stays in the TAP holding register across a TAP
 When APB and TAP pop in the same cycle, APB gets the head and the TAP gets the next record.
 A pop in the same cycle as a repeat-count increment of the head returns the incremented
 count.
+A pop that finds the log empty leaves ``LOG_LO`` and ``LOG_HI`` unchanged. ``CLEAR_LOG``
+clears both holding registers, also when a pop is performed in the cycle in which the
+clear takes effect. A pop in the cycle of a soft reset still moves the head into its
+holding register.
 
 Retest
 ------
@@ -1168,6 +1210,13 @@ reported ahead of a range error. A later entry for the same memory replaces an e
 ignored. When the load succeeds, the defective flags of the image are added to the flags
 already set, which are never cleared by a load. A version 1 image adds no flags.
 
+The eFuse array must give ``fuse_ack`` as a one-cycle pulse while ``fuse_req`` is high.
+``fuse_req`` is low for one cycle after each acknowledge, and an acknowledge that is still
+high when the next request starts is taken for that request. A load stopped by an abort or
+by a missing acknowledge withdraws ``fuse_req`` without an acknowledge, and the eFuse array
+must then drop that request. An aborted load discards its image, so ``FUSE_STATUS[0]``
+reads 0 afterwards, also when an earlier load had succeeded.
+
 The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0] row 0,
 [14] row 0 enable, [28:15] row 1, [29] row 1 enable, [41:30] column 0, [42] column 0 enable,
 [54:43] column 1, [55] column 1 enable.
@@ -1194,12 +1243,22 @@ out again while being shifted back in and compared. An apply takes about
 2 x NUM_MEM x 56 + NUM_MEM + 10 cycles. A difference ends the command with
 ``VERIFY_FAIL``.
 
+The active repairs change in the one cycle in which the new words are activated.
+``REPAIR_LO``, ``REPAIR_HI`` and the spare outputs show the old words until then, and
+functional accesses are not stopped by an apply. An abort before the activation leaves the
+active repairs as they were. An abort after it leaves the new words active without the
+read-back check.
+
 After the apply, the merged image can be read through ``IMAGE_INDEX`` and ``IMAGE_DATA``.
 It is a version 2 image with a fresh CRC and one entry, in memory order, for every memory
 with an enabled spare or a set defective flag. Its flags are those set at the end of the
 apply, so a flag set by a later run appears only in the image of a later apply. Written
 back to the eFuse array, it gives the next power-on the repairs and the flags of this
 apply.
+
+The last merged image stays readable while an apply shifts its words in. From the
+activation until the new image is complete, and after an apply that was aborted in that
+time, ``IMAGE_LEN`` and ``IMAGE_DATA`` read 0.
 
 Power-on sequence
 -----------------
@@ -1214,6 +1273,11 @@ the run step posts that rejection code as its status. An ``ABORT`` during the se
 stops the running step and flushes the steps left, each posting ``ABORTED``. Then
 ``done`` goes high and stays high until the next core reset, and ``mem_verdict`` holds the
 verdicts.
+
+The steps hold queue entries and completion-status entries as accepted commands do. With
+rl_bira, the four steps fill the queue when the sequence starts, and while their four
+records are unread, one further command can be accepted. A TAP reset does not affect the
+sequence.
 
 TAP
 ---
@@ -1245,41 +1309,203 @@ update was discarded because an access was pending (sticky until the next captur
 
 The core never waits for TCK. The TAP's request is carried by a request and acknowledge
 handshake whose payload stays stable while the request is pending. An access reaching the
-register space in the same cycle as an APB access is performed after it. TAP accesses have
-the privilege of ``pprot[0] = 1`` and all strobes.
+register space in the same cycle as an APB access is performed after it. APB traffic
+delays a TAP access by at most one APB access, because the register file is free for the
+TAP in the setup phase of the next APB transfer. TAP accesses have the privilege of
+``pprot[0] = 1`` and all strobes.
 
-Meeting points
---------------
+Five TMS ones from Shift-DR or Pause-DR pass through Update-DR on their way to
+Test-Logic-Reset, as IEEE 1149.1 prescribes. With ``REGACC`` selected, bit 45 then holds the
+last bit shifted in (from Shift-DR, ``tdi`` at the first of the five ones), and when it is 1
+the partly shifted register is sent as an access, which can be performed before the reset
+reaches the core. Hold ``tdi`` low in that cycle, or use ``trst_n``, to leave a shift
+without an access. A TAP command that has ended by the time the core sees the TAP reset
+keeps its own status.
+
+Concurrent requests
+-------------------
+
+The table lists every place where two requests can meet on one register or resource, with
+its outcome and the section that defines it. The last column names the top-level test that
+exercises the case, where there is one.
 
 .. list-table::
    :header-rows: 1
 
    * - Requests that meet
      - Outcome
+     - Defined in
+     - Test
    * - APB and TAP access in one cycle
-     - APB first, TAP in a later cycle
-   * - APB and TAP pop the log in one cycle
-     - APB gets the head, TAP the next record
-   * - A record merges into the head as it is popped or streamed
-     - The popped record carries the incremented count
-   * - A record's key matches an entry that leaves the log before the merge lands
-     - The record is appended as a new entry
-   * - Two records of one key back to back
-     - The second merges into the first
-   * - A command write while the queue or status FIFO is full
-     - Rejected with ``QUEUE_FULL``
+     - APB first, TAP after it
+     - TAP
+     - ``log_pop_same_cycle``
+   * - APB access every cycle and a TAP access
+     - TAP delayed by at most one APB access
+     - TAP
+     - ``tap_regacc``
+   * - APB and TAP write ``CMD`` in one cycle
+     - APB command takes the lower sequence number, TAP command checked after it
+     - Commands
+     -
+   * - A lane, program or budget write and a command in the next access
+     - The command is checked against the new values
+     - Register map
+     - ``cmd_malformed``
+   * - Write to a locked register (microcode included) during a command or the power-on
+       sequence
+     - ``LOCKED``, register unchanged
+     - Register map
+     - ``f4_lock``
+   * - ``ERROR`` cleared and a new error
+     - Applied in the order of their accesses
+     - Register map
+     - ``error_register``
+   * - ``IRQ_STATUS`` bit cleared in the cycle its event sets it
+     - The bit stays set
+     - Register map
+     -
+   * - ``ERROR`` count, ``DROP_COUNT``, repeat count at their limits
+     - Saturate. Observations past a repeat count of 255 are dropped and counted
+     - Register map, Fail records
+     - ``error_register``, ``log_repeat_saturate``
+   * - ``CSTAT_POP`` from both ports, or with the FIFO empty
+     - Each pop removes the head of its own cycle. An empty pop does nothing
+     - Register map
+     -
+   * - A command write while the queue or the completion-status FIFO is full
+     - ``QUEUE_FULL``
+     - Commands
+     - ``f7_status_full``
+   * - A command write during the power-on sequence
+     - The steps hold queue and completion-status entries like commands
+     - Power-on sequence
+     -
+   * - ``ABORT`` with nothing queued or running
+     - Nothing happens
+     - Commands
+     - ``abort_run``
+   * - ``ABORT`` against a running command with commands queued
+     - All post ``ABORTED`` in sequence order
+     - Commands
+     - ``abort_run``, ``f7_status_full``
    * - ``ABORT`` in the cycle a command ends
      - The command posts its own status, and the queue is flushed
-   * - A locked register write during a run
-     - Rejected with ``LOCKED``, register unchanged
-   * - A write that clears an ``IRQ_STATUS`` bit in the cycle its event sets it
-     - The bit stays set
+     - Commands
+     - ``abort_race``
+   * - ``ABORT`` too late to stop a command, before the cycle it ends
+     - ``ABORTED``, with the results of a completed command
+     - Commands
+     - ``abort_race``
+   * - A command accepted after an ``ABORT`` before the stopped command has posted
+     - Not flushed, runs next
+     - Commands
+     -
+   * - ``ABORT`` or TAP reset and the watchdog in one cycle
+     - ``TIMEOUT``, and an abort still flushes the queue
+     - Commands
+     -
+   * - Watchdog with commands queued behind the run
+     - ``TIMEOUT``, the queued commands run
+     - Commands
+     - ``watchdog_timeout``
+   * - ``ABORT`` during ``FUSE_LOAD``
+     - ``ABORTED``, ``fuse_req`` withdrawn, image discarded
+     - eFuse image and repair
+     - ``repair_abort``
+   * - ``ABORT`` during ``REPAIR_APPLY``
+     - ``ABORTED``. Before activation nothing changes, after it the new words stay active
+     - eFuse image and repair
+     - ``repair_abort``
+   * - ``ABORT`` during the power-on sequence
+     - The running step and the steps left post ``ABORTED``
+     - Power-on sequence
+     -
+   * - ``ABORT`` while the groups hold on a full log
+     - The run ends once its reads in flight are logged, or dropped after ``HOLD_TIMEOUT``
+     - Commands, Fail records
+     -
+   * - ``IMAGE_LEN``, ``IMAGE_DATA`` or ``REPAIR_LO`` read during an apply
+     - Old values until activation, then the new words and an image of 0 until complete
+     - eFuse image and repair
+     -
+   * - Functional access while the memory's group runs
+     - Ignored
+     - Ports
+     -
+   * - Soft reset against configuration, repairs, flags and completion records
+     - Kept
+     - Clocks and resets
+     - ``soft_reset``, ``defect_soft_reset``
+   * - Soft reset after the power-on sequence
+     - ``mem_verdict`` returns to not tested, ``done`` stays high
+     - Clocks and resets
+     -
+   * - ``CLEAR_LOG`` or soft reset with a record waiting on the stream
+     - The record is discarded, ``rec_valid`` falls without a transfer
+     - Reading the log
+     - ``soft_reset``
+   * - ``LOG_POP`` in the cycle ``CLEAR_LOG`` or a soft reset takes effect
+     - Cleared with the log, or kept in the holding register after a soft reset
+     - Reading the log
+     -
+   * - ``LOG_POP`` with the stream enabled, or with the log empty
+     - Nothing, or ``LOG_VALID`` cleared with ``LOG_LO`` and ``LOG_HI`` kept
+     - Reading the log
+     - ``f8_holding_registers``
+   * - APB and TAP pop the log in one cycle
+     - APB gets the head, TAP the next record
+     - Reading the log
+     - ``log_pop_same_cycle``
+   * - A record merges into the head as it is popped or streamed
+     - The popped record carries the incremented count
+     - Reading the log
+     - ``f6_merge_pop_race``
+   * - A record's key matches an entry that leaves the log before the merge lands
+     - The record is appended as a new entry
+     - Fail records
+     - ``f6_merge_pop_race``
+   * - Two records of one key back to back
+     - The second merges into the first
+     - Fail records
+     - ``ora_log`` (unit)
+   * - A record that matches no entry meets the cycle the head of a full log leaves
+     - Dropped and counted
+     - Fail records
+     -
+   * - Fail events of two memories in one cycle
+     - Both are kept, the order in the log is free
+     - Fail records
+     -
    * - Two groups that fit the budget only one at a time
      - The lower group number starts first
-   * - Fail events of two memories in one cycle
-     - Both are kept; the order in the log is free
+     - Groups and power tokens
+     - ``admit_budget_eight``
    * - TAP reset during a TAP access handshake
      - The access completes once or not at all
-   * - Core reset during a TAP access handshake
-     - The access is not performed. The TAP sees it completed with its error flag set and
-       read data 0, and no spurious access follows the reset
+     - Clocks and resets
+     - ``tap_reset_handshake``
+   * - TAP reset with a TAP command queued or running
+     - It posts ``ABORTED``, APB commands and the power-on sequence go on
+     - Clocks and resets
+     - ``tap_reset_run``
+   * - TAP reset after a TAP ``LOG_POP``
+     - The record stays in the TAP holding register
+     - Reading the log
+     - ``f8_holding_registers``
+   * - Five TMS ones during a ``REGACC`` shift
+     - The partly shifted register is sent as an access when bit 45 is 1
+     - TAP
+     -
+   * - ``REGACC`` update while an access is pending
+     - Discarded, flagged in the next capture
+     - TAP
+     -
+   * - Core reset during a TAP access
+     - Not performed, reported as an error with read data 0, never replayed
+     - Clocks and resets
+     - ``tap_reset_reject``, ``tap_regacc``
+   * - Core reset during an APB transfer
+     - The transfer completes after the reset as if started then
+     - Clocks and resets
+     - ``reset_mid_command``
