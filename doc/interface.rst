@@ -510,8 +510,7 @@ been dropped again.
 
 Both ports share the completion-status FIFO. A ``CSTAT_POP`` removes the record that is the
 head when the pop is performed, which is not the record that its port read last when the
-other port has popped in between. A pop that finds the FIFO empty does nothing and
-completes without an error.
+other port has popped in between.
 
 Commands
 --------
@@ -1062,10 +1061,9 @@ again. A record popped by the TAP stays in the TAP holding register across a TAP
 When APB and TAP pop in the same cycle, APB gets the head and the TAP gets the next record.
 A pop in the same cycle as a repeat-count increment of the head returns the incremented
 count.
-A pop that finds the log empty leaves ``LOG_LO`` and ``LOG_HI`` unchanged. ``CLEAR_LOG``
-clears both holding registers, also when a pop is performed in the cycle in which the
-clear takes effect. A pop in the cycle of a soft reset still moves the head into its
-holding register.
+A pop performed in the cycle in which ``CLEAR_LOG`` takes effect is cleared with the log,
+so its ``LOG_VALID`` reads 0 afterwards. A pop in the cycle of a soft reset still moves the
+head into its holding register.
 
 Retest
 ------
@@ -1256,10 +1254,6 @@ apply, so a flag set by a later run appears only in the image of a later apply. 
 back to the eFuse array, it gives the next power-on the repairs and the flags of this
 apply.
 
-The last merged image stays readable while an apply shifts its words in. From the
-activation until the new image is complete, and after an apply that was aborted in that
-time, ``IMAGE_LEN`` and ``IMAGE_DATA`` read 0.
-
 Power-on sequence
 -----------------
 
@@ -1427,7 +1421,7 @@ exercises the case, where there is one.
      -
    * - ``IMAGE_LEN``, ``IMAGE_DATA`` or ``REPAIR_LO`` read during an apply
      - Old values until activation, then the new words and an image of 0 until complete
-     - eFuse image and repair
+     - Register map, eFuse image and repair
      -
    * - Functional access while the memory's group runs
      - Ignored
