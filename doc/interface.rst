@@ -959,7 +959,9 @@ budget left is started in the lowest free slot (a group that does not fit is pas
 and later groups may start). A group ends when its last operation has been issued and the
 records of its last failing read have been handed to the fail log. Its tokens are then
 returned. The sum of the costs of the running groups never exceeds ``BUDGET``. A run ends
-when every group of its mask has ended and the redundancy analysis has finished.
+when every group of its mask has ended and the redundancy analysis has finished. Every
+record of the run has then been merged, appended or dropped, so a read of the log,
+``LOG_COUNT`` or ``DROP_COUNT`` after its completion record is posted sees the whole run.
 
 Fail records
 ------------
@@ -1447,6 +1449,14 @@ exercises the case, where there is one.
      - Nothing, or ``LOG_VALID`` cleared with ``LOG_LO`` and ``LOG_HI`` kept
      - Reading the log
      - ``f8_holding_registers``
+   * - ``CTRL[0]`` cleared while a record waits on the stream
+     - The record is still offered until taken, and pops take the next head
+     - Reading the log
+     -
+   * - The completion record of a run and the last records of the run
+     - The records are in the log, or dropped, before the completion record is posted
+     - Groups and power tokens
+     - ``march_faults``
    * - APB and TAP pop the log in one cycle
      - APB gets the head, TAP the next record
      - Reading the log
