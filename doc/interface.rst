@@ -1214,8 +1214,8 @@ The eFuse array must give ``fuse_ack`` as a one-cycle pulse while ``fuse_req`` i
 ``fuse_req`` is low for one cycle after each acknowledge, and an acknowledge that is still
 high when the next request starts is taken for that request. A load stopped by an abort or
 by a missing acknowledge withdraws ``fuse_req`` without an acknowledge, and the eFuse array
-must then drop that request. An aborted load discards its image, so ``FUSE_STATUS[0]``
-reads 0 afterwards, also when an earlier load had succeeded.
+must then drop that request. A load that an abort stops discards its image, so
+``FUSE_STATUS[0]`` reads 0 afterwards, also when an earlier load had succeeded.
 
 The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0] row 0,
 [14] row 0 enable, [28:15] row 1, [29] row 1 enable, [41:30] column 0, [42] column 0 enable,
