@@ -583,8 +583,10 @@ without rl_bira).
 
 ``RUN`` tests the enabled lanes of the groups in the mask. ``FUSE_LOAD`` reads and checks
 the eFuse image. ``REPAIR_APPLY`` shifts repair words into every collar and verifies them.
-``CLEAR_LOG`` empties the fail log, zeroes ``DROP_COUNT``, clears the overflow flag and
-both holding registers. ``SOFT_RESET`` is described under Clocks and resets.
+``CLEAR_LOG`` empties the fail log, zeroes ``DROP_COUNT``, clears the overflow flag and both
+holding registers. ``SOFT_RESET`` is described under Clocks and resets. Both wait in the
+queue like any other command, so they never meet a running command, a repair, a fuse load or
+a step of the power-on sequence.
 
 Commands are accepted in the order in which their writes are performed. Of two ``CMD``
 writes that reach the register space in one cycle, the APB write therefore takes the lower
@@ -1377,6 +1379,10 @@ exercises the case, where there is one.
      - The steps hold queue and completion-status entries like commands
      - Power-on sequence
      -
+   * - ``SOFT_RESET`` or ``CLEAR_LOG`` written while a command runs
+     - Queued, runs after the commands ahead of it
+     - Commands
+     -
    * - ``ABORT`` with nothing queued or running
      - Nothing happens
      - Commands
@@ -1481,6 +1487,14 @@ exercises the case, where there is one.
      - Both are kept, the order in the log is free
      - Fail records
      -
+   * - A verdict read while the analysis of its memory runs
+     - Fail (5) until the analysis ends
+     - Redundancy analysis and verdicts
+     -
+   * - A spare flagged by a run before an apply
+     - The apply settles each word against the flags as they stand when it starts
+     - eFuse image and repair
+     - ``defect_rerun``
    * - Two groups that fit the budget only one at a time
      - The lower group number starts first
      - Groups and power tokens
