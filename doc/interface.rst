@@ -1487,7 +1487,7 @@ exercises the case, where there is one.
      - Both are kept, the order in the log is free
      - Fail records
      -
-   * - A verdict read while the analysis of its memory runs
+   * - The verdict of a failing memory read while its analysis runs
      - Fail (5) until the analysis ends
      - Redundancy analysis and verdicts
      -
