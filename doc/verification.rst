@@ -5,23 +5,32 @@ The block is checked by a module-based SystemVerilog testbench against a transac
 reference model, by two unit testbenches, by SymbiYosys proofs at small sizes, by line,
 branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and the
 tests are written from the specification. Expected records, flags, verdicts and cycle counts
-come from the model, never from the design.
+come from the model or from an independent implementation in the testbench (the exhaustive
+spare search and the CRC-32 of the eFuse image), never from the design.
 
 Testbench
 ---------
 
 The testbench top (``dv/tb``) instantiates ``rl_top`` with behavioural SRAMs and drives it
 through an APB4 bus-functional model, a TAP bus-functional model, an eFuse model and a
-record-stream sink that can stall or take records at random. The SRAMs take injected faults of 15 kinds:
-stuck-at, transition, two address-decoder faults, incorrect read, read-destructive,
-deceptive read-destructive, state, incorrect-read, read-destructive and deceptive
-read-destructive coupling, read and write disturb coupling, retention and intermittent
-faults that fire with a set probability. Every test is self-checking and prints its
-progress and a pass or fail line. The bound checkers of ``rtl/checkers`` are compiled into
-every build, so their assertions run in every test.
+record-stream sink that can stall or take records at random. The SRAMs take injected faults
+of 15 kinds: stuck-at, transition, two address-decoder faults, incorrect read,
+read-destructive, deceptive read-destructive, state, incorrect-read, read-destructive and
+deceptive read-destructive coupling, read and write disturb coupling, retention and
+intermittent faults that fire with a set probability. Every test is self-checking and prints
+its progress and a pass or fail line.
 
-Each test of ``dv/tests/test_list.txt`` names a configuration and a seed. A configuration is
-one Verilator build of the testbench.
+Every build is made with Verilator ``--assert`` and ``--x-initial unique``, and every test
+runs with ``+verilator+rand+reset+2`` on its own seed, so each test starts from a random
+initial state with every assertion on. The bound checkers of ``rtl/checkers`` are compiled
+into every top-level build, so their assertions run in every top-level test.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Each row of ``dv/tests/test_list.txt`` names a test, a configuration and a seed, and can add
+plusargs. A configuration is one Verilator build. Every top-level configuration uses the
+default ``NUM_SLOT`` (8), ``FIFO_DEPTH`` (64) and ``UCODE_DEPTH`` (32).
 
 .. list-table::
    :header-rows: 1
@@ -35,31 +44,251 @@ one Verilator build of the testbench.
    * - ``corner``
      - 4 memories, a 4-word memory grouped with a 16K-word one, and column-mux factors 4
        and 16 in one group
+   * - ``slots``
+     - 10 memories, each in a group of its own, group 5 serial and group 8 of weight 2, so
+       that all 8 slots can run at once
    * - ``many``
      - 64 small memories in 8 groups, group 7 serial
    * - ``default``
      - The default build table of 64 memories
    * - ``nobira``, ``noserial``, ``notap``
      - ``mixed`` built without rl_bira, the serial collar or the TAP
-   * - ``netlist``
-     - The 3 memories of the layout wrapper, for the netlist test
    * - ``unit_bira``
      - Unit testbench of ``rl_bira`` with 64 memories, random fail maps checked against an
        exhaustive search
    * - ``unit_log64``, ``unit_log4``
      - Unit testbench of the fail log at 64 and 4 entries
+   * - ``netlist``
+     - The 3 memories of the layout wrapper around the synthesized netlist. It is built
+       only by ``make pnr`` (``syn/netlist_march.sh``), never by ``make test``
 
-``make test`` builds the configurations that the list names and runs the whole list. You can
-run a single test with ``python3 dv/run/run_tests.py --config mixed --filter NAME``. A test
-that fails because of an open issue stays in the list and is named with its reason in
-``dv/tests/known_failures.txt``.
+You can run a single test with
+``python3 dv/run/run_tests.py --build-dir build/sim --jobs 2 --config mixed --filter NAME``,
+where ``NAME`` is a regular expression on the test name.
 
-What was run
-------------
+Test plan
+---------
 
-The figures of the last run of each check are given in the README, under Measured results,
-with the make target that measured them. Checks that were not run, or did not pass, are
-listed with their reasons in the known issues.
+The table maps each requirement to the tests that check it. Test names are those of the
+test list, ``make formal`` names a proof task, and a bound checker runs in every top-level
+test.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Target
+     - Tests
+     - Configurations
+   * - Diagnosis: at least 98% of at least 2,000 single and double fault injections match
+       the model, misses printed
+     - ``diagnosis_campaign``
+     - ``many``
+   * - Repair: no false repairable verdict over 5,000 random fail maps, at least 97% of
+       repairable maps repaired
+     - ``repair_campaign`` (through the top level, repaired maps tested again), ``bira``
+       (analysis alone, two seeds), ``store_limit_boundary``, ``store_limit_random``
+     - ``many``, ``unit_bira``, ``mixed``
+   * - Test time: model count plus at most 2 cycles per element boundary per group
+     - ``test_time``, and the fault-free runs of ``march_c_clean``, ``f3_depth_mix``,
+       ``f3_mux_mix``, ``serial_march`` and ``pause_step_advance``
+     - ``mixed``, ``corner``, ``many``
+   * - Bad commands: error status within 64 cycles
+     - ``cmd_malformed``, ``tap_reject_time``, ``error_register``, proof ``rl_reject``
+     - ``mixed``, ``nobira``, ``noserial``, ``notap``
+
+Invariants
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Tests
+   * - Every element visits each address of every memory exactly once, in its order
+     - ``rl_sched_checker``, ``f3_depth_mix``, ``f3_mux_mix``, ``ucode_orders``,
+       ``ucode_either_orders``, ``dr_last_down``, proofs ``rl_sched_lane`` and
+       ``rl_sched_budget`` ``visits``
+   * - No fail record is lost or duplicated, overflow sets a sticky flag and counts drops
+     - ``rl_ora_log_checker``, ``rl_ora_checker``, ``f1_readout_timing``,
+       ``f2_wordline_hold``, ``f6_merge_pop_race``, ``f12_stuck_column_overflow``,
+       ``log_pop_same_cycle``, ``log_repeat_saturate``, ``log_hold_release``,
+       ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, unit test
+       ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and ``rl_ora_retest``
+   * - Running groups never exceed the power budget
+     - ``rl_sched_checker``, ``admit_budget_eight``, ``admit_budget_random``, proof
+       ``rl_sched_budget`` ``budget``
+   * - Every command ends in a status within a fixed bound
+     - ``rl_access_checker``, ``rl_tap_checker``, ``abort_run``, ``abort_race``,
+       ``watchdog_timeout``, ``f4_lock``, ``f7_status_full``, ``repair_abort``, proof
+       ``rl_completion``
+
+Corner cases and bad input
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Tests
+   * - A double read at the last address in down order
+     - ``dr_last_down``
+   * - A 4-word memory grouped with a 16K-word one
+     - ``f3_depth_mix`` and ``test_time`` on ``corner``
+   * - Fail-log overflow under a stuck column
+     - ``f12_stuck_column_overflow``
+   * - A fault that fails only on retest
+     - ``retest_only``
+   * - A fuse image with a CRC error merged with new repairs
+     - No single test. ``apply_status`` loads an image that fails its CRC and then applies
+       the fuse repairs alone, and ``autostart_merge`` merges new repairs after the load
+       of a blank image has failed
+   * - Intermittent cells
+     - ``retest_intermittent``, ``serial_intermittent``, ``diagnosis_campaign``
+   * - Corrupted fuse images (CRC, header, range, missing acknowledge)
+     - ``fuse_load``, ``apply_status``, ``defect_fuse_image``
+   * - Illegal opcodes, reserved bits, out-of-range groups and addresses
+     - ``cmd_malformed``, ``reg_unmapped``, ``error_register``
+   * - Abort or reset in the middle of an element or a command
+     - ``abort_run``, ``abort_race``, ``repair_abort``, ``reset_mid_traffic``,
+       ``reset_mid_command``, ``soft_reset``
+   * - TAP reset during a run or a TAP access
+     - ``tap_reset_run``, ``tap_reset_handshake``, ``tap_reset_reject``,
+       ``s6_tck_stopped``
+
+Resets
+~~~~~~
+
+``reset_mid_traffic`` asserts the core reset alone while records stream and commands wait,
+starts an APB read inside the reset and an APB write in the first cycle after it, checks
+the reset value of every register and the idle outputs, and then runs March C-. ``reset_mid_command`` asserts it in a
+fuse read, in a chain shift, with a TAP access on its way into the core and with an APB
+transfer waiting. ``tap_reset_run``, ``tap_reset_handshake`` and ``tap_reset_reject`` assert
+the TAP reset alone during a run and at many points of a TAP access, and ``s6_tck_stopped``
+powers on with TCK stopped and the TAP held in reset. ``soft_reset`` covers the soft reset
+command.
+
+Units and features
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Area
+     - Tests
+   * - Registers and build parameters
+     - ``reg_reset``, ``reg_access``, ``reg_strobe``, ``reg_pprot``, ``reg_unmapped``,
+       ``build_features``, ``f8_holding_registers``, ``error_register``
+   * - TAP
+     - ``tap_idcode_bypass``, ``tap_regacc``, each also on a row with its own TCK
+       (``+TCK_NS``)
+   * - March programs and fault models
+     - ``march_c_clean``, ``march_faults``, ``ucode_orders``, ``ucode_either_orders``,
+       ``pause_step_advance``, ``f5_background_pattern``, ``s5_intra_word``
+   * - Serial collar and fault location
+     - ``serial_march``, ``serial_stuck_sweep``, ``serial_mid_word``, ``serial_two_faults``,
+       ``serial_log_volume``, ``serial_coupling``, ``serial_intermittent``,
+       ``serial_same_direction``, ``serial_column_repair``, ``serial_parallel_mix``
+   * - Repair, eFuse image and defective spares
+     - ``fuse_load``, ``apply_status``, ``autostart_merge``, ``repair_busy``,
+       ``repair_abort``, ``repair_fuse_names``, ``defect_rerun``, ``defect_soft_reset``,
+       ``defect_power_on``, ``defect_fuse_image``, ``poweron_confirm``,
+       ``poweron_confirm_wrong``
+
+Checks
+------
+
+Each check is one make target. CI runs the first six with ``bash .ci/run``. The last three
+run outside CI, because the synthesis and the layout take hours on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Target
+     - What it runs
+     - In CI
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on ``rl_top`` of the default, no_bira, no_serial and
+       no_tap builds, each with the bound checkers. The testbench and the formal harnesses
+       are not linted
+     - yes
+   * - ``make elab``
+     - Yosys with read_slang on the same four builds, without the checkers. ``check
+       -assert`` fails on an undriven, multiply driven or combinational-loop net, and any
+       latch cell fails the build
+     - yes
+   * - ``make test``
+     - Every row of the test list on its configuration and seed, 900 s per test. It fails on
+       a failing test that ``dv/tests/known_failures.txt`` does not list and on a
+       configuration that does not build. It prints the worst bad-command time of the run
+     - yes
+   * - ``make coverage``
+     - The line, branch and cover-point report over the coverage builds, which are every
+       configuration of ``make test`` except ``many`` and ``default``
+     - yes
+   * - ``make formal``
+     - Every task of ``formal/*.sby``
+     - yes
+   * - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` against the one test that the row names
+     - yes
+   * - ``make synth``
+     - Full-size synthesis for ASAP7 and timing at the slow corner before placement
+     - no
+   * - ``make synth-pnr``
+     - The same for the layout build of ``syn/rl_pnr_top.sv``
+     - no
+   * - ``make pnr``
+     - The OpenROAD flow on the layout build, part by part, and the two netlist checks on
+       its synthesized netlist: the reset from X in Icarus, and the ``march_faults`` test
+       on the ``netlist`` configuration under Verilator
+     - no
+
+Coverage
+~~~~~~~~
+
+The coverage builds carry Verilator line coverage and user cover points
+(``--coverage-line --coverage-user``). The data of every test is merged, and
+``scripts/coverage.py`` folds every instance and configuration into one count per source
+point of ``rtl/``, leaving the bound checkers out. A line counts as hit when any point that
+spans it was hit, and a branch arm is each ``if``, ``else`` or ``case`` arm and each side of a
+conditional expression. The check fails below 90% of lines or of branches, on a cover point
+of ``dv/cover`` that is never hit unless ``dv/cover/known_misses.txt`` lists it, on an
+exclusion that matches no point, and on a test that left no data. Every exclusion in
+``dv/cover/exclusions.txt`` carries its reason. Both lists are empty. The holes are written
+to ``build/sim/coverage_report.txt``.
+
+Note that the 64-memory builds are not instrumented, so their tests add nothing to the
+coverage figures. Instrumented, they come to about 370 MB of C++ each, which does not compile
+within the CI time.
+
+Mutants
+~~~~~~~
+
+The mutant table holds 30 one-line RTL faults, 15 in control logic and 15 in data logic,
+split over the units by their lines of logic (access 9, ora 6, sched 4, bira 4, repair 4,
+seq 2, collar 1). ``python3 scripts/mutants.py draw`` drew each line once with ``shuf`` from
+the eligible lines of its unit, and each mutant is the first operator of its kind, from a
+fixed list of 18, that matches the line. Every row gives the old text, the new text and the test that must catch
+it. The table was committed before any run, and later draws only add rows. Two rows have
+left it: row 29 did not build and the line of row 28 was gone, so rows 31 and 32 were drawn
+in their place.
+
+``make mutants`` first builds each configuration that the rows need and runs each named test
+on the clean design, which must pass. It then applies every row to a copy of its file,
+builds it and runs the row's test with a cycle limit of four times the clean cycle count,
+and at least 100,000 cycles above it. A mutant is killed when its test fails, the cycle
+limit included. The target fails on a survivor without a waiver, a build error, a run that
+ends only by the wall-clock limit, a row whose old text has left its file, or more than two
+waivers. A row whose text moved is run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning in their waiver
+field. No equivalence proof with eqy or mcy was run for them.
 
 Formal proofs
 -------------
@@ -69,7 +298,7 @@ instances of the units. Each proof drives a unit through its own ports from a ha
 ``formal/``. The harness plays the neighbouring units with free inputs, keeps only the rules
 that those units guarantee by design, and states each property as a one-expression check on
 registered state. The same properties are written as concurrent assertions in the bound
-checkers (``rtl/checkers``), which run in every Verilator test of ``make test``.
+checkers (``rtl/checkers``), which run in every top-level test of ``make test``.
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -85,6 +314,10 @@ A proof is unbounded when it holds in every reachable state (abc pdr, or k-induc
 smtbmc). A bounded proof holds only in the first N cycles after reset, and its depth N is
 given in the table below. Cover tasks show that the harness reaches the cases that the
 proofs are about, and they fail if a cover statement is not reached within their depth.
+
+There are 21 tasks: 13 unbounded proofs, 2 bounded proofs and 6 cover tasks (the ``cover``
+task of ``rl_sched_lane``, ``rl_ora_log``, ``rl_ora_queue``, ``rl_ora_retest``,
+``rl_completion`` and ``rl_reject``).
 
 Proofs and depths
 ~~~~~~~~~~~~~~~~~
@@ -216,3 +449,28 @@ Assertions in simulation
        per accepted command in sequence order
    * - ``rl_tap_checker``
      - Every TAP access that reaches the core is answered within 64 core cycles
+
+What was run and what was not
+-----------------------------
+
+The README gives, under Measured results, the figures of the last run of each target with
+the target that measured them. They come from one ``.ci/run`` of the merged tree for the six
+CI targets, and from the last runs of ``make synth``, ``make synth-pnr`` and ``make pnr``.
+A target that was missed is listed in Known issues with its best figure.
+
+The following is not run by any target:
+
+* Top-level RTL simulation with ``NUM_SLOT``, ``FIFO_DEPTH`` or ``UCODE_DEPTH`` below its
+  default. These sizes are reached only by the netlist test of ``make pnr`` (1 slot, 4 log
+  entries, 4 elements), by the fail-log unit testbench at 4 entries and by the formal
+  harnesses.
+* Lint and elaboration of the layout build. ``make lint`` and ``make elab`` read the four
+  shipped builds at their default sizes, and the layout build is read only by synthesis.
+* Line and branch coverage of the ``many`` and ``default`` builds (see Coverage).
+* Simulation of the full-size netlist. Both netlist checks run on the layout build only.
+* Timing of the full-size design after placement. ``make synth`` times it before
+  placement, at the slow corner only.
+* Proofs at full size. Every proof runs at the small size that its table row gives, and two
+  of them are bounded.
+* An equivalence proof of the two waived mutants.
+* A mutant against any test other than the one its row names.
