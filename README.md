@@ -55,20 +55,48 @@ issues.
 - Build parameters remove rl_bira, the serial collar or the TAP.
 
 The documents are in `doc/`: the Reedling-MBIST interface specification (ports, registers,
-commands, fail records and every rule that the tests check), Verification (testbench,
-configurations and formal proofs), Design review and Known issues. Software sees the block
-through the register header in `sw/`.
+commands, fail records and every rule that the tests check), Verification (test plan,
+configurations, what each check runs, coverage, mutants, formal proofs and what is not run),
+Design review and Known issues. Software sees the block through the register header in
+`sw/`.
 
-## Layout
+## Build parameters
+
+`rl_top` takes the parameters below. Their ranges and the fields of the memory table are
+given under Build parameters in the interface specification.
+
+| parameter | default | sets |
+| --- | --- | --- |
+| `NUM_MEM` | 64 | number of memories |
+| `MEM_TABLE` | `DEFAULT_MEM_TABLE` of `rl_pkg` | per memory: depth, width, column-mux factor, collar mode, token weight and group |
+| `NUM_SLOT` | 8 | groups that can run at once |
+| `FIFO_DEPTH` | 64 | fail-log entries |
+| `UCODE_DEPTH` | 32 | microcode elements |
+| `HAS_BIRA`, `HAS_SERIAL`, `HAS_TAP` | 1 | whether rl_bira, the serial collar and the TAP are built |
+
+Four builds are shipped, each with its own file list in `rtl/`. The three reduced builds set
+a define that clears one of the feature parameters.
+
+| build | file list | define |
+| --- | --- | --- |
+| default, every feature | `rl_default.f` | none |
+| without rl_bira | `rl_no_bira.f` | `RL_NO_BIRA` |
+| without the serial collar | `rl_no_serial.f` | `RL_NO_SERIAL` |
+| without the TAP | `rl_no_tap.f` | `RL_NO_TAP` |
+
+## Folders
 
 | folder | content |
 | --- | --- |
-| `rtl/` | RTL by unit, file lists per build (`rl_default.f`, `rl_no_bira.f`, `rl_no_serial.f`, `rl_no_tap.f`) and the bound checkers (`rl_checkers.f`) |
+| `rtl/` | RTL by unit, file lists per build and the bound checkers (`rl_checkers.f`) |
 | `dv/` | testbench (`tb/`), reference model and behavioural SRAMs (`model/`), tests and test list (`tests/`), unit testbenches (`unit/`), cover points (`cover/`), mutant table (`mutants/`), runner (`run/`) |
 | `formal/` | SymbiYosys harnesses |
+| `lint/` | Verilator waivers |
+| `scripts/` | lint, elaboration, formal, coverage and mutant scripts |
 | `syn/` | synthesis and layout scripts, constraints, layout wrapper and macro models |
-| `doc/` | interface specification, verification and formal proofs, review table, known issues |
+| `doc/` | interface specification, verification, review table, known issues |
 | `sw/` | register header |
+| `.ci/` | CI entry point |
 
 ## Running the checks
 
@@ -136,7 +164,7 @@ Known issues with their best figures.
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | 30 minutes | 4,910 s on a loaded machine (see Check times) | `.ci/run` |
+| CI time | 30 minutes | 4,910 s with the targets side by side on a loaded machine (see Check times). Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (first run, RTL before the eFuse image register stage); worst setup slack -3,359.9 ps at the slow corner before placement, on the unbuffered synchronous reset from the reset synchronizer to the scheduler lanes (see Known issues) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
 | layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped at pin placement, then on hold at its ports (see Known issues) | `make pnr` |
