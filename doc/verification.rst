@@ -3,10 +3,10 @@ Verification
 
 The block is checked by a module-based SystemVerilog testbench against a transaction-level
 reference model, by two unit testbenches, by SymbiYosys proofs at small sizes, by line,
-branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and the
-tests are written from the specification. Expected records, flags, verdicts and cycle counts
-come from the model or from an independent implementation in the testbench (the exhaustive
-spare search and the CRC-32 of the eFuse image), never from the design.
+branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and
+the tests are written from the specification. Expected records, flags, verdicts and cycle
+counts come from the model or from an independent implementation in the testbench (the
+exhaustive spare search and the CRC-32 of the eFuse image), never from the design.
 
 Testbench
 ---------
@@ -20,10 +20,12 @@ deceptive read-destructive coupling, read and write disturb coupling, retention 
 intermittent faults that fire with a set probability. Every test is self-checking and prints
 its progress and a pass or fail line.
 
-Every build is made with Verilator ``--assert`` and ``--x-initial unique``, and every test
-runs with ``+verilator+rand+reset+2`` on its own seed, so each test starts from a random
-initial state with every assertion on. The bound checkers of ``rtl/checkers`` are compiled
-into every top-level build, so their assertions run in every top-level test.
+Every build is made with Verilator ``--assert``, and every test runs with
+``+verilator+rand+reset+2`` on its own seed. The top-level builds also use
+``--x-initial unique``, so each top-level test starts from a random initial state with every
+assertion on. The unit testbenches are built without it. The bound checkers of
+``rtl/checkers`` are compiled into every top-level build, so their assertions run in every
+top-level test.
 
 Configurations
 ~~~~~~~~~~~~~~
@@ -69,9 +71,9 @@ where ``NAME`` is a regular expression on the test name.
 Test plan
 ---------
 
-The table maps each requirement to the tests that check it. Test names are those of the
-test list, ``make formal`` names a proof task, and a bound checker runs in every top-level
-test.
+The tables below name, for each requirement, the tests of the test list, the bound
+checkers (which run in every top-level test) and the proof tasks of ``make formal`` that
+check it.
 
 Targets
 ~~~~~~~
@@ -146,8 +148,8 @@ Corner cases and bad input
      - ``retest_only``
    * - A fuse image with a CRC error merged with new repairs
      - No single test. ``apply_status`` loads an image that fails its CRC and then applies
-       the fuse repairs alone, and ``autostart_merge`` merges new repairs after the load
-       of a blank image has failed
+       the fuse repairs alone, and ``autostart_merge`` merges new repairs in a power-on
+       sequence that starts from a blank fuse image
    * - Intermittent cells
      - ``retest_intermittent``, ``serial_intermittent``, ``diagnosis_campaign``
    * - Corrupted fuse images (CRC, header, range, missing acknowledge)
@@ -165,13 +167,13 @@ Resets
 ~~~~~~
 
 ``reset_mid_traffic`` asserts the core reset alone while records stream and commands wait,
-starts an APB read inside the reset and an APB write in the first cycle after it, checks
-the reset value of every register and the idle outputs, and then runs March C-. ``reset_mid_command`` asserts it in a
-fuse read, in a chain shift, with a TAP access on its way into the core and with an APB
-transfer waiting. ``tap_reset_run``, ``tap_reset_handshake`` and ``tap_reset_reject`` assert
-the TAP reset alone during a run and at many points of a TAP access, and ``s6_tck_stopped``
-powers on with TCK stopped and the TAP held in reset. ``soft_reset`` covers the soft reset
-command.
+starts an APB read inside the reset and an APB write in the first cycle after it, checks the
+reset value of every register and the idle outputs, and then runs March C-.
+``reset_mid_command`` asserts it in a fuse read, in a chain shift, with a TAP access on its
+way into the core and with an APB transfer waiting. ``tap_reset_run``,
+``tap_reset_handshake`` and ``tap_reset_reject`` assert the TAP reset alone during a run and
+at many points of a TAP access, and ``s6_tck_stopped`` powers on with TCK stopped and the
+TAP held in reset. ``soft_reset`` covers the soft reset command.
 
 Units and features
 ~~~~~~~~~~~~~~~~~~
@@ -258,16 +260,16 @@ The coverage builds carry Verilator line coverage and user cover points
 (``--coverage-line --coverage-user``). The data of every test is merged, and
 ``scripts/coverage.py`` folds every instance and configuration into one count per source
 point of ``rtl/``, leaving the bound checkers out. A line counts as hit when any point that
-spans it was hit, and a branch arm is each ``if``, ``else`` or ``case`` arm and each side of a
-conditional expression. The check fails below 90% of lines or of branches, on a cover point
-of ``dv/cover`` that is never hit unless ``dv/cover/known_misses.txt`` lists it, on an
+spans it was hit, and a branch arm is each ``if``, ``else`` or ``case`` arm and each side of
+a conditional expression. The check fails below 90% of lines or of branches, on a cover
+point of ``dv/cover`` that is never hit unless ``dv/cover/known_misses.txt`` lists it, on an
 exclusion that matches no point, and on a test that left no data. Every exclusion in
 ``dv/cover/exclusions.txt`` carries its reason. Both lists are empty. The holes are written
 to ``build/sim/coverage_report.txt``.
 
 Note that the 64-memory builds are not instrumented, so their tests add nothing to the
-coverage figures. Instrumented, they come to about 370 MB of C++ each, which does not compile
-within the CI time.
+coverage figures. Instrumented, they come to about 370 MB of C++ each, which does not
+compile within the CI time.
 
 Mutants
 ~~~~~~~
@@ -276,10 +278,10 @@ The mutant table holds 30 one-line RTL faults, 15 in control logic and 15 in dat
 split over the units by their lines of logic (access 9, ora 6, sched 4, bira 4, repair 4,
 seq 2, collar 1). ``python3 scripts/mutants.py draw`` drew each line once with ``shuf`` from
 the eligible lines of its unit, and each mutant is the first operator of its kind, from a
-fixed list of 18, that matches the line. Every row gives the old text, the new text and the test that must catch
-it. The table was committed before any run, and later draws only add rows. Two rows have
-left it: row 29 did not build and the line of row 28 was gone, so rows 31 and 32 were drawn
-in their place.
+fixed list of 18, that matches the line. Every row gives the old text, the new text and the
+test that must catch it. The table was committed before any run, and later draws only add
+rows. Two rows have left it: row 29 did not build and the line of row 28 was gone, so rows
+31 and 32 were drawn in their place.
 
 ``make mutants`` first builds each configuration that the rows need and runs each named test
 on the clean design, which must pass. It then applies every row to a copy of its file,
@@ -287,8 +289,9 @@ builds it and runs the row's test with a cycle limit of four times the clean cyc
 and at least 100,000 cycles above it. A mutant is killed when its test fails, the cycle
 limit included. The target fails on a survivor without a waiver, a build error, a run that
 ends only by the wall-clock limit, a row whose old text has left its file, or more than two
-waivers. A row whose text moved is run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning in their waiver
-field. No equivalence proof with eqy or mcy was run for them.
+waivers. A row whose text moved is run on the nearest line that holds it. Rows 6 and 11 are
+waived as equivalent by reasoning in their waiver field. No equivalence proof with eqy or
+mcy was run for them.
 
 Formal proofs
 -------------
