@@ -160,7 +160,7 @@ Known issues with their best figures.
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
 | line and branch coverage | 90% each | 96.0% of lines, 93.7% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 90 of 90 | `make coverage` |
-| formal | every proof decides | 21 of 21 tasks passed; two proofs bounded (depth 11 and 30), the others unbounded | `make formal` |
+| formal | every proof decides | 21 of 21 tasks passed: 13 unbounded proofs, 2 bounded proofs (depth 11 and 30) and 6 cover tasks | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
