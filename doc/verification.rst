@@ -6,7 +6,8 @@ reference model, by two unit testbenches, by SymbiYosys proofs at small sizes, b
 branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and
 the tests are written from the specification. Expected records, flags, verdicts and cycle
 counts come from the model or from an independent implementation in the testbench (the
-exhaustive spare search and the CRC-32 of the eFuse image), never from the design.
+exhaustive spare search of the rl_bira unit testbench and the CRC-32 of the eFuse image),
+never from the design.
 
 Testbench
 ---------
