@@ -5,7 +5,7 @@ BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal coverage mutants synth synth-pnr pnr model clean
+.PHONY: all lint test elab formal coverage mutants synth synth-pnr pnr clean
 
 all: lint elab test
 

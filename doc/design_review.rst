@@ -87,7 +87,7 @@ First review
      - The smallest top level was past the place-and-route limit.
      - medium
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
-       a reduced build, part by part because the reduced build is still 77,764 cells.
+       a reduced build, part by part because the reduced build is still 78,867 cells.
      - not yet covered. ``make pnr`` has not routed a part yet (see Known issues)
    * - F12
      - Conservation was stated in events while one event makes many records.

@@ -201,7 +201,7 @@ Their simulation models are in `syn/models`. The netlist testbench uses the mode
 If you change the memory table of the wrapper, change the `netlist` configuration of
 `dv/tb/tb_cfg_pkg.sv` and `syn/tb_netlist_reset.sv` with it.
 
-The layout build synthesizes to 77,764 cells (`make synth-pnr`), past the 40,000-cell line
+The layout build synthesizes to 78,867 cells (`make synth-pnr`), past the 40,000-cell line
 for one layout run, and three memories with one slot are already its smallest sensible
 size. `make pnr` therefore lays it out part by part from the same config and SDC. It
 synthesizes the wrapper once with the unit hierarchy kept, starts the two netlist checks in
