@@ -1347,7 +1347,7 @@ exercises the case, where there is one.
    * - APB and TAP access in one cycle
      - APB first, TAP after it
      - TAP
-     - ``log_pop_same_cycle``
+     - ``log_pop_same_cycle``, ``meet_register_write``
    * - APB access every cycle and a TAP access
      - TAP delayed by at most one APB access
      - TAP
@@ -1355,7 +1355,7 @@ exercises the case, where there is one.
    * - APB and TAP write ``CMD`` in one cycle
      - APB command takes the lower sequence number, TAP command checked after it
      - Commands
-     -
+     - ``meet_command_queue``
    * - A lane, program or budget write and a command in the next access
      - The command is checked against the new values
      - Register map
@@ -1368,11 +1368,11 @@ exercises the case, where there is one.
    * - ``ERROR`` cleared and a new error
      - Applied in the order of their accesses
      - Register map
-     - ``error_register``
+     - ``error_register``, ``meet_error_clear``
    * - ``IRQ_STATUS`` bit cleared in the cycle its event sets it
      - The bit stays set
      - Register map
-     -
+     - ``meet_error_clear``, ``meet_completion_clear``
    * - ``ERROR`` count, ``DROP_COUNT``, repeat count at their limits
      - Saturate. Observations past a repeat count of 255 are dropped and counted
      - Register map, Fail records
@@ -1380,19 +1380,19 @@ exercises the case, where there is one.
    * - ``CSTAT_POP`` from both ports, or with the FIFO empty
      - Each pop removes the head of its own cycle. An empty pop does nothing
      - Register map
-     -
+     - ``meet_command_queue``
    * - A command write while the queue or the completion-status FIFO is full
      - ``QUEUE_FULL``
      - Commands
-     - ``f7_status_full``
+     - ``f7_status_full``, ``meet_command_queue``
    * - A command write during the power-on sequence
      - The steps hold queue and completion-status entries like commands
      - Power-on sequence
-     -
+     - ``meet_power_on_command``
    * - ``SOFT_RESET`` or ``CLEAR_LOG`` written while a command runs
      - Queued, runs after the commands ahead of it
      - Commands
-     -
+     - ``meet_clear_queued``
    * - ``ABORT`` with nothing queued or running
      - Nothing happens
      - Commands
@@ -1404,7 +1404,7 @@ exercises the case, where there is one.
    * - ``ABORT`` in the cycle a command ends
      - The command posts its own status, and the queue is flushed
      - Commands
-     - ``abort_race``
+     - ``abort_race``, ``meet_abort_end``
    * - ``ABORT`` too late to stop a command, before the cycle it ends
      - ``ABORTED``, with the results of a completed command
      - Commands
@@ -1416,11 +1416,11 @@ exercises the case, where there is one.
    * - ``ABORT`` or TAP reset and the watchdog in one cycle
      - ``TIMEOUT``, and an abort still flushes the queue
      - Commands
-     -
+     - ``meet_watchdog_abort``
    * - Watchdog with commands queued behind the run
      - ``TIMEOUT``, the queued commands run
      - Commands
-     - ``watchdog_timeout``
+     - ``watchdog_timeout``, ``meet_watchdog_end``
    * - ``ABORT`` during ``FUSE_LOAD``
      - ``ABORTED``, ``fuse_req`` withdrawn, image discarded
      - eFuse image and repair
@@ -1428,15 +1428,15 @@ exercises the case, where there is one.
    * - ``ABORT`` during ``REPAIR_APPLY``
      - ``ABORTED``. Before activation nothing changes, after it the new words stay active
      - eFuse image and repair
-     - ``repair_abort``
+     - ``repair_abort``, ``meet_abort_chain``
    * - ``ABORT`` during the power-on sequence
      - The running step and the steps left post ``ABORTED``
      - Power-on sequence
-     -
+     - ``meet_abort_power_on``
    * - ``ABORT`` while the groups hold on a full log
      - The run ends once its reads in flight are logged, or dropped after ``HOLD_TIMEOUT``
      - Commands, Fail records
-     -
+     - ``meet_abort_hold``
    * - ``IMAGE_LEN``, ``IMAGE_DATA`` or ``REPAIR_LO`` read during an apply
      - Old values until activation, then the new words and an image of 0 until complete
      - Register map, eFuse image and repair
@@ -1452,7 +1452,7 @@ exercises the case, where there is one.
    * - Soft reset after the power-on sequence
      - ``mem_verdict`` returns to not tested, ``done`` stays high
      - Clocks and resets
-     -
+     - ``meet_power_on_command``
    * - ``CLEAR_LOG`` or soft reset with a record waiting on the stream
      - The record is discarded, ``rec_valid`` falls without a transfer
      - Reading the log
@@ -1464,11 +1464,11 @@ exercises the case, where there is one.
    * - ``LOG_POP`` with the stream enabled, or with the log empty
      - Nothing, or ``LOG_VALID`` cleared with ``LOG_LO`` and ``LOG_HI`` kept
      - Reading the log
-     - ``f8_holding_registers``
+     - ``f8_holding_registers``, ``meet_stream_pops``, ``meet_stream_switch``
    * - ``CTRL[0]`` cleared while a record waits on the stream
      - The record is still offered until taken, and pops take the next head
      - Reading the log
-     -
+     - ``meet_stream_switch``
    * - The completion record of a run and the last records of the run
      - The records are in the log, or dropped, before the completion record is posted
      - Groups and power tokens
@@ -1512,11 +1512,11 @@ exercises the case, where there is one.
    * - TAP reset during a TAP access handshake
      - The access completes once or not at all
      - Clocks and resets
-     - ``tap_reset_handshake``
+     - ``tap_reset_handshake``, ``meet_tap_reset_access``
    * - TAP reset with a TAP command queued or running
      - It posts ``ABORTED``, APB commands and the power-on sequence go on
      - Clocks and resets
-     - ``tap_reset_run``
+     - ``tap_reset_run``, ``meet_abort_tap_reset``
    * - TAP reset after a TAP ``LOG_POP``
      - The record stays in the TAP holding register
      - Reading the log
@@ -1524,7 +1524,7 @@ exercises the case, where there is one.
    * - Five TMS ones during a ``REGACC`` shift
      - The partly shifted register is sent as an access when bit 45 is 1
      - TAP
-     -
+     - ``tap_partial_shift``
    * - ``REGACC`` update while an access is pending
      - Discarded, flagged in the next capture
      - TAP

@@ -203,10 +203,17 @@ every request ends exactly once and that the outcome changes only once along the
    * - A clear of ``IRQ_STATUS[0]`` and a completion record
      - The bit stays set
      - ``meet_completion_clear``
-   * - APB and TAP command writes at the last free entry, a TAP command at a full queue,
-       and a TAP command against an APB ``CSTAT_POP`` of a full status FIFO
-     - APB first, ``QUEUE_FULL``
+   * - APB and TAP command writes at the last free entry or with room for both, a TAP
+       command at a full queue, a TAP command against an APB ``CSTAT_POP`` of a full status
+       FIFO, and ``CSTAT_POP`` from both ports
+     - APB first, ``QUEUE_FULL``, one head per pop
      - ``meet_command_queue``
+   * - Commands written as the power-on sequence starts, and soft reset after it
+     - Steps hold their entries, verdicts return to not tested
+     - ``meet_power_on_command``
+   * - ``CLEAR_LOG`` or ``SOFT_RESET`` written during a run that logs records
+     - Queued behind the run
+     - ``meet_clear_queued``
    * - ``ABORT`` at every step of the power-on sequence and in its chain shifts
      - Own statuses, then ``ABORTED``
      - ``meet_abort_power_on``
@@ -219,6 +226,12 @@ every request ends exactly once and that the outcome changes only once along the
    * - ``ABORT`` at every cycle of a run whose reads all fail
      - Reads in flight are logged, one record per read
      - ``meet_abort_reads``
+   * - ``ABORT`` while the group holds on a full log
+     - Ends within the hold timeout, every observation logged or dropped
+     - ``meet_abort_hold``
+   * - ``ABORT`` swept across the watchdog limit, a command queued
+     - ``ABORTED`` or ``TIMEOUT``, an aborted run flushes the queue
+     - ``meet_watchdog_abort``
    * - ``ABORT`` and a TAP reset close together, TAP and APB commands queued
      - One ``ABORTED`` per command
      - ``meet_abort_tap_reset``
@@ -228,6 +241,9 @@ every request ends exactly once and that the outcome changes only once along the
    * - TAP reset during a rejected TAP write and during a TAP ``LOG_POP``
      - Performed once or not at all
      - ``meet_tap_reset_access``
+   * - Five TMS ones after 1 to 41 ``REGACC`` bits, and an update after 50 bits
+     - No access, then the last 46 bits
+     - ``tap_partial_shift``
    * - APB and TAP pops while the log drains to the stream
      - Pops do nothing, the stream matches the model
      - ``meet_stream_pops``

@@ -3,6 +3,7 @@
 localparam logic [APB_ADDR_W-1:0] MEET_UNMAPPED = 12'h04C;
 localparam logic [31:0] MEET_BAD_OPCODE = 32'h0000_000F;
 localparam int MEET_ROUNDS = 13;
+localparam logic [2:0] MEET_NOT_TESTED = 3'd0;
 
 function automatic bit meet_test(input string name);
   case (name)
@@ -20,6 +21,11 @@ function automatic bit meet_test(input string name);
     "meet_completion_clear": return 1'b1;
     "meet_stream_switch": return 1'b1;
     "meet_abort_reads": return 1'b1;
+    "meet_power_on_command": return 1'b1;
+    "meet_clear_queued": return 1'b1;
+    "meet_abort_hold": return 1'b1;
+    "meet_watchdog_abort": return 1'b1;
+    "tap_partial_shift": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -567,6 +573,52 @@ task automatic test_meet_command_queue();
     next_number += STATUS_DEPTH;
   end
   check(same_cycle > 0, "no APB and TAP command reached the register space in one cycle");
+
+  // Room for both: the command that reaches the register space first, or APB in one cycle,
+  // takes the lower number
+  opcodes = '{CMD_CLEAR_LOG, CMD_CLEAR_LOG};
+  for (int round = 1; round < MEET_ROUNDS; round++) begin
+    int lead;
+    lead = meet_lead(round, base);
+    meet_tap_prepare(1'b1, REG_CMD, command_word(CMD_CLEAR_LOG));
+    wait_cycles(8);
+    meet_race(lead, 1'b1, REG_CMD, command_word(CMD_CLEAR_LOG), apb_data, apb_error, start, setup);
+    meet_tap_result(tap_data, tap_error, completed);
+    skew = meet_skew(setup, MEET_APB_COMMAND, start, MEET_TAP_COMMAND);
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "two commands, lead %0d: an access failed", lead));
+    sources = skew <= 0 ? '{SRC_APB, SRC_TAP} : '{SRC_TAP, SRC_APB};
+    meet_expect_records(next_number, 2, sources, opcodes, ST_OK, $sformatf(
+                        "two commands at skew %0d", skew));
+    next_number += 2;
+  end
+
+  // APB and TAP pop the status FIFO: each pop removes one head
+  for (int round = 1; round < MEET_ROUNDS; round++) begin
+    int lead;
+    completion_t entry;
+    lead = meet_lead(round, base);
+    for (int index = 0; index < 3; index++) submit_ok(command_word(CMD_CLEAR_LOG));
+    wait_idle(2000);
+    meet_tap_prepare(1'b1, REG_CSTAT_POP, 32'h1);
+    wait_cycles(8);
+    meet_race(lead, 1'b1, REG_CSTAT_POP, 32'h1, apb_data, apb_error, start, setup);
+    meet_tap_result(tap_data, tap_error, completed);
+    skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "status pops, lead %0d: an access failed", lead));
+    pop_completion(entry);
+    check(entry.valid && entry.number == (next_number + 2) % 256, $sformatf(
+          "status pops at skew %0d: head seq %0d valid %0b, expected seq %0d",
+          skew,
+          entry.number,
+          entry.valid,
+          (next_number + 2) % 256
+          ));
+    pop_completion(entry);
+    check(!entry.valid, $sformatf("status pops at skew %0d: a record left over", skew));
+    next_number += 3;
+  end
 
   // A TAP command with the queue full
   submit_ok(long_run_word(group));
@@ -1783,6 +1835,7 @@ task automatic test_meet_stream_switch();
           ));
   end
   check(same_cycle > 0, "no stream switch met a TAP pop in one cycle");
+  check(rec_valid, "no record offered on the stalled stream after CTRL[0] was cleared");
 
   // Drain to the stream and compare the multiset
   sink.set_ready();
@@ -1898,6 +1951,336 @@ task automatic test_meet_abort_reads();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// Commands against the power-on sequence and a running command
+
+// Commands written as the power-on sequence starts take the entries its steps leave and run
+// after it. Soft reset afterwards returns the verdicts to not tested and keeps done.
+task automatic test_meet_power_on_command();
+  logic [31:0] value;
+  longint unsigned limit;
+  bit error;
+  int unsigned cycles;
+  int steps;
+  int accepted = 0;
+  int memories[$];
+  repair_t repairs[$];
+  completion_t entry;
+  cmd_opcode_e opcodes[$];
+  steps   = BUILD_HAS_BIRA ? 4 : 3;
+  opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  fuse_program(memories, repairs);
+  autostart = 1'b1;
+  core_reset(4);
+  for (int index = 0; index < STATUS_DEPTH; index++) begin
+    submit(command_word(CMD_CLEAR_LOG), error, cycles);
+    if (error) break;
+    accepted++;
+  end
+  autostart = 1'b0;
+  note($sformatf("%0d commands accepted beside %0d power-on steps", accepted, steps));
+  check(accepted == STATUS_DEPTH - steps, $sformatf(
+        "%0d commands accepted during the power-on sequence, expected %0d",
+        accepted,
+        STATUS_DEPTH - steps
+        ));
+  reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF,
+             "ERROR after the command past the free entries");
+
+  // Steps first, then the commands
+  limit = cycle + 3000000;
+  while (!done && cycle < limit) wait_cycles(1000);
+  check(done, "power-on sequence did not finish");
+  wait_idle(5000);
+  for (int index = 0; index < steps + accepted; index++) begin
+    pop_completion(entry);
+    if (index < steps) begin
+      check(
+          entry.valid && entry.number == index && entry.source == SRC_AUTO &&
+                entry.opcode == opcodes[index] && entry.status == ST_OK,
+          $sformatf(
+          "record %0d: valid %0b seq %0d source %0d opcode %0d %s",
+          index,
+          entry.valid,
+          entry.number,
+          entry.source,
+          entry.opcode,
+          status_name(
+              entry.status
+          )
+          ));
+    end else begin
+      check(
+          entry.valid && entry.number == index && entry.source == SRC_APB &&
+                entry.opcode == CMD_CLEAR_LOG && entry.status == ST_OK,
+          $sformatf(
+          "record %0d: valid %0b seq %0d source %0d opcode %0d %s",
+          index,
+          entry.valid,
+          entry.number,
+          entry.source,
+          entry.opcode,
+          status_name(
+              entry.status
+          )
+          ));
+    end
+  end
+  pop_completion(entry);
+  check(!entry.valid, "extra completion record after the power-on sequence");
+
+  // Soft reset after the sequence
+  for (int m = 0; m < NUM_MEM; m++) begin
+    check(mem_verdict[m] != MEET_NOT_TESTED, $sformatf(
+          "memory %0d not tested by the power-on sequence", m));
+  end
+  submit_ok(command_word(CMD_SOFT_RESET));
+  expect_completion(5000, steps + accepted, CMD_SOFT_RESET, SRC_APB, ST_OK,
+                    "soft reset after the power-on sequence");
+  for (int m = 0; m < NUM_MEM; m++) begin
+    check(mem_verdict[m] == MEET_NOT_TESTED, $sformatf(
+          "memory %0d: verdict %0d after soft reset", m, mem_verdict[m]));
+  end
+  check(done, "done fell at soft reset");
+  reg_read(REG_STATUS, value);
+  check(value[8] && !value[9], $sformatf("STATUS 0x%08h after soft reset", value));
+endtask
+
+// CLEAR_LOG and SOFT_RESET written while a run logs records wait for the run
+task automatic test_meet_clear_queued();
+  logic [31:0] value;
+  logic [31:0] verdicts[8];
+  int memory;
+  int group;
+  int unsigned next_number = 0;
+  cmd_opcode_e clear_opcodes[2];
+  completion_t entry;
+  memory = meet_log_memory();
+  group = int'(MEM_TABLE[memory].group);
+  clear_opcodes = '{CMD_CLEAR_LOG, CMD_SOFT_RESET};
+  reg_write(REG_CTRL, 32'h0);
+  foreach (clear_opcodes[index]) begin
+    string what;
+    what = $sformatf("command %0d written during a run", clear_opcodes[index]);
+    rdata_flip[memory] = DATA_W'(1) << 1;
+    submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+    wait_cycles(20);
+    reg_read(REG_STATUS, value);
+    check(value[0], $sformatf("%s: run not running", what));
+    submit_ok(command_word(clear_opcodes[index]));
+    reg_read(REG_STATUS, value);
+    check(value[0] && value[3:1] == 3'd1, $sformatf("%s: STATUS 0x%08h", what, value));
+    expect_completion(march_c_cycles(group), next_number, CMD_RUN, SRC_APB, ST_OK, $sformatf(
+                      "%s: run", what));
+    expect_completion(5000, next_number + 1, clear_opcodes[index], SRC_APB, ST_OK, $sformatf(
+                      "%s: clear", what));
+    next_number += 2;
+    rdata_flip[memory] = '0;
+
+    // The whole run logged before the clear, so nothing is left
+    reg_expect(REG_LOG_COUNT, 32'h0, 32'hFFFF_FFFF, $sformatf("%s: LOG_COUNT", what));
+    reg_expect(REG_DROP_COUNT, 32'h0, 32'hFFFF_FFFF, $sformatf("%s: DROP_COUNT", what));
+    read_verdicts(verdicts);
+    if (clear_opcodes[index] == CMD_SOFT_RESET) begin
+      check(verdict_of(verdicts, memory) == MEET_NOT_TESTED, $sformatf(
+            "%s: verdict %0d", what, verdict_of(verdicts, memory)));
+      reg_expect(REG_FAIL_LO, 32'h0, 32'hFFFF_FFFF, $sformatf("%s: FAIL_LO", what));
+    end else begin
+      check(verdict_of(verdicts, memory) == (BUILD_HAS_BIRA ? VERDICT_REPAIRABLE : VERDICT_FAIL),
+            $sformatf("%s: verdict %0d", what, verdict_of(verdicts, memory)));
+      check(mem_fail[memory], $sformatf("%s: mem_fail low", what));
+    end
+  end
+endtask
+
+// ABORT while the group holds on a full log. The run ends within the hold timeout, and the
+// failing observations of every read seen at the SRAM port are logged or dropped.
+task automatic test_meet_abort_hold();
+  logic [31:0] value;
+  logic [63:0] records[$];
+  longint unsigned observations;
+  longint unsigned abort_cycle;
+  int memory;
+  int group;
+  int hold_timeout = 400;
+  int bits = 8;
+  int unsigned next_number = 0;
+  int delays[3] = '{40, 200, 380};
+  completion_t entry;
+  model_setup();
+  memory = meet_log_memory();
+  group  = int'(MEM_TABLE[memory].group);
+  model_only_lanes('{memory});
+  meet_read_memory = memory;
+  reg_write(REG_CTRL, 32'h0);
+  reg_write(REG_HOLD_TIMEOUT, 32'(hold_timeout));
+  foreach (delays[index]) begin
+    string what;
+    what = $sformatf("abort %0d cycles into a held run", delays[index]);
+    submit_ok(command_word(CMD_CLEAR_LOG));
+    expect_completion(2000, next_number, CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf("%s: clear", what
+                      ));
+    rdata_flip[memory] = DATA_W'(8'hFF);
+    meet_reads = 0;
+    meet_count_reads = 1'b1;
+    submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b1));
+    wait_cycles(delays[index]);
+    reg_write(REG_ABORT, 32'h1);
+    abort_cycle = cycle;
+    expect_completion(hold_timeout + 1000, next_number + 1, CMD_RUN, SRC_APB, ST_ABORTED, $sformatf(
+                      "%s: run", what));
+    note($sformatf(
+         "%s: completion read %0d cycles after the abort, %0d reads",
+         what,
+         cycle - abort_cycle,
+         meet_reads
+         ));
+    wait_cycles(50);
+    meet_count_reads   = 1'b0;
+    rdata_flip[memory] = '0;
+    next_number += 2;
+
+    // Every observation logged or dropped
+    records.delete();
+    model_pop_log(records);
+    reg_read(REG_DROP_COUNT, value);
+    observations = value;
+    foreach (records[index]) observations += 1 + records[index][55:48];
+    check(observations == bits * meet_reads, $sformatf(
+          "%s: %0d records and %0d dropped make %0d observations, %0d reads give %0d",
+          what,
+          records.size(),
+          value,
+          observations,
+          meet_reads,
+          bits * meet_reads
+          ));
+    check(meet_reads < 5 * int'(MEM_TABLE[memory].depth), $sformatf(
+          "%s: the run read every address before the abort", what));
+  end
+  reg_write(REG_HOLD_TIMEOUT, 32'h400);
+  model_all_lanes();
+endtask
+
+// ABORT swept across the watchdog limit with a command queued. The run ends ABORTED or
+// TIMEOUT, and a run that ends ABORTED never leaves the command behind it to run.
+task automatic test_meet_watchdog_abort();
+  int group;
+  int unsigned next_number = 0;
+  int unsigned aborted_count = 0;
+  int unsigned timeout_count = 0;
+  bit timeout_before = 1'b0;
+  completion_t entry;
+  completion_t behind;
+  group = parallel_group();
+  load_pause_program(5000);
+  reg_write(REG_WATCHDOG, 32'd300);
+  for (int delay = 270; delay < 330; delay += 2) begin
+    submit_ok(long_run_word(group));
+    submit_ok(command_word(CMD_FUSE_LOAD));
+    wait_cycles(delay);
+    reg_write(REG_ABORT, 32'h1);
+    wait_idle(5000);
+    pop_completion(entry);
+    pop_completion(behind);
+    check(
+        entry.valid && entry.number == next_number % 256 &&
+              (entry.status == ST_ABORTED || entry.status == ST_TIMEOUT),
+        $sformatf(
+        "delay %0d: run record valid %0b seq %0d %s",
+        delay,
+        entry.valid,
+        entry.number,
+        status_name(
+            entry.status
+        )
+        ));
+    check(behind.valid && behind.number == (next_number + 1) % 256, $sformatf(
+          "delay %0d: no record of the command behind the run", delay));
+    if (entry.status == ST_ABORTED) begin
+      aborted_count++;
+      check(!timeout_before, $sformatf(
+            "delay %0d: ABORTED after a TIMEOUT at a smaller delay", delay));
+      check(behind.status == ST_ABORTED, $sformatf(
+            "delay %0d: aborted run, the command behind ended %s", delay, status_name(behind.status)
+            ));
+    end else begin
+      timeout_count++;
+      timeout_before = 1'b1;
+    end
+    pop_completion(entry);
+    check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
+    next_number += 2;
+  end
+  note($sformatf("%0d runs ABORTED, %0d TIMEOUT", aborted_count, timeout_count));
+  check(aborted_count > 0 && timeout_count > 0, "the sweep did not reach both outcomes");
+  reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// TAP reset in the middle of a REGACC shift
+
+// Go from Run-Test/Idle to Shift-DR with REGACC selected
+task automatic meet_enter_shift();
+  if (tap.current_ir != IR_REGACC) tap.load_ir(IR_REGACC);
+  tap.go_idle();
+  tap.step(1'b1);
+  tap.step(1'b0);
+  tap.step(1'b0);
+endtask
+
+// A TMS reset after a partial REGACC shift sends nothing, even with tdi high on its first
+// clock. After more than 46 bits, the last 46 are the access.
+task automatic test_tap_partial_shift();
+  logic [63:0] word;
+  logic [31:0] value;
+  logic [TAP_DR_W-1:0] captured;
+  bit unused_tdo;
+  if (!BUILD_HAS_TAP) begin
+    note("TAP not built, nothing to shift");
+    return;
+  end
+  reg_write(REG_BUDGET, 32'h155);
+  reg_write(REG_ERROR, 32'h0);
+  word = tap.regacc_word(1'b1, 1'b1, REG_BUDGET, 32'h2AA);
+
+  // Shift the last 20 bits of a BUDGET write, the last of them on the first of five TMS ones
+  for (int length = 1; length < TAP_DR_W; length += 5) begin
+    meet_enter_shift();
+    for (int index = 0; index < length - 1; index++) begin
+      tap.clock(1'b0, word[TAP_DR_W-length+index], unused_tdo);
+    end
+    tap.clock(1'b1, 1'b1, unused_tdo);
+    repeat (4) tap.step(1'b1);
+    tap.reset_tms();
+    wait_cycles(100);
+    reg_expect(REG_BUDGET, 32'h155, 32'hFFFF_FFFF, $sformatf(
+               "BUDGET after %0d bits and a TMS reset", length));
+    reg_expect(REG_ERROR, 32'h0, 32'hFFFF_FFFF, $sformatf(
+               "ERROR after %0d bits and a TMS reset", length));
+  end
+
+  // 50 bits and an update: the last 46 bits are the access
+  meet_enter_shift();
+  for (int index = 0; index < 4; index++) tap.clock(1'b0, 1'b1, unused_tdo);
+  for (int index = 0; index < TAP_DR_W; index++) begin
+    tap.clock(index == TAP_DR_W - 1, word[index], unused_tdo);
+  end
+  tap.step(1'b1);
+  tap.step(1'b0);
+  tap.idle(1);
+  wait_cycles(100);
+  reg_expect(REG_BUDGET, 32'h2AA, 32'hFFFF_FFFF, "BUDGET after 50 bits and an update");
+  tap_status(captured);
+  check(captured[32] && !captured[33], $sformatf("capture 0x%012h after 50 bits", captured));
+
+  // A full access afterwards
+  tap_read(REG_BUDGET, value);
+  check(value == 32'h2AA, $sformatf("BUDGET through the TAP 0x%08h", value));
+  reg_expect(REG_ERROR, 32'h0, 32'hFFFF_FFFF, "ERROR after the partial shifts");
+  reg_write(REG_BUDGET, 32'h3FF);
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // Dispatch, one process per test
 
 initial begin : run_meet_register_write
@@ -2008,6 +2391,46 @@ initial begin : run_meet_abort_reads
   wait (dispatch_ready);
   if (test_name == "meet_abort_reads") begin
     test_meet_abort_reads();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_power_on_command
+  wait (dispatch_ready);
+  if (test_name == "meet_power_on_command") begin
+    test_meet_power_on_command();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_clear_queued
+  wait (dispatch_ready);
+  if (test_name == "meet_clear_queued") begin
+    test_meet_clear_queued();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_abort_hold
+  wait (dispatch_ready);
+  if (test_name == "meet_abort_hold") begin
+    test_meet_abort_hold();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_watchdog_abort
+  wait (dispatch_ready);
+  if (test_name == "meet_watchdog_abort") begin
+    test_meet_watchdog_abort();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_tap_partial_shift
+  wait (dispatch_ready);
+  if (test_name == "tap_partial_shift") begin
+    test_tap_partial_shift();
     dispatch_done = 1'b1;
   end
 end
