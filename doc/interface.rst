@@ -1412,7 +1412,7 @@ exercises the case, where there is one.
    * - A command accepted after an ``ABORT`` before the stopped command has posted
      - Not flushed, runs next
      - Commands
-     -
+     - ``meet_abort_command``
    * - ``ABORT`` or TAP reset and the watchdog in one cycle
      - ``TIMEOUT``, and an abort still flushes the queue
      - Commands
@@ -1524,7 +1524,7 @@ exercises the case, where there is one.
    * - Five TMS ones during a ``REGACC`` shift
      - The partly shifted register is sent as an access when bit 45 is 1
      - TAP
-     - ``tap_partial_shift``
+     -
    * - ``REGACC`` update while an access is pending
      - Discarded, flagged in the next capture
      - TAP

@@ -232,6 +232,9 @@ every request ends exactly once and that the outcome changes only once along the
    * - ``ABORT`` swept across the watchdog limit, a command queued
      - ``ABORTED`` or ``TIMEOUT``, an aborted run flushes the queue
      - ``meet_watchdog_abort``
+   * - A command written right after ``ABORT``, over APB and racing from the TAP
+     - Not flushed when the abort comes first
+     - ``meet_abort_command``
    * - ``ABORT`` and a TAP reset close together, TAP and APB commands queued
      - One ``ABORTED`` per command
      - ``meet_abort_tap_reset``

@@ -26,6 +26,7 @@ function automatic bit meet_test(input string name);
     "meet_abort_hold": return 1'b1;
     "meet_watchdog_abort": return 1'b1;
     "tap_partial_shift": return 1'b1;
+    "meet_abort_command": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -633,6 +634,7 @@ task automatic test_meet_command_queue();
         "STATUS 0x%08h after a TAP command at a full queue", value));
   reg_write(REG_ABORT, 32'h1);
   sources = '{SRC_APB, SRC_APB, SRC_APB, SRC_APB, SRC_APB};
+  opcodes = '{CMD_RUN, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG, CMD_CLEAR_LOG};
   meet_expect_records(next_number, STATUS_DEPTH, sources, opcodes, ST_ABORTED,
                       "TAP command at a full queue");
   next_number += STATUS_DEPTH;
@@ -1874,6 +1876,8 @@ task automatic test_meet_abort_reads();
   int unsigned ok_count = 0;
   int unsigned aborted_count = 0;
   int bit_index = 1;
+  int run_cycles;
+  longint unsigned run_start;
   completion_t entry;
   model_setup();
   memory = meet_log_memory();
@@ -1884,7 +1888,17 @@ task automatic test_meet_abort_reads();
   meet_read_memory = memory;
   note($sformatf("memory %0d of %0d words alone in group %0d", memory, depth, group));
 
-  for (int delay = 0; delay < 12 * depth + 40; delay++) begin
+  // Measure the run from the command write to busy low
+  rdata_flip[memory] = DATA_W'(1) << bit_index;
+  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+  run_start = cycle;
+  wait (!busy);
+  run_cycles = int'(cycle - run_start);
+  wait_completion(2000, entry);
+  rdata_flip[memory] = '0;
+  note($sformatf("run of %0d cycles", run_cycles));
+
+  for (int delay = 0; delay < run_cycles + 20; delay++) begin
     bit aborted;
     submit_ok(command_word(CMD_CLEAR_LOG));
     wait_completion(2000, entry);
@@ -1971,10 +1985,16 @@ task automatic test_meet_power_on_command();
   fuse_program(memories, repairs);
   autostart = 1'b1;
   core_reset(4);
-  for (int index = 0; index < STATUS_DEPTH; index++) begin
+
+  // Write commands from the first access on. Until the first step leaves the queue they may
+  // meet a full queue. The free entries are then taken, and the next command is rejected.
+  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - steps; attempt++) begin
+    reg_write(REG_ERROR, 32'h0);
     submit(command_word(CMD_CLEAR_LOG), error, cycles);
-    if (error) break;
-    accepted++;
+    if (!error) accepted++;
+    else
+      reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF, $sformatf(
+                 "ERROR after a command rejected at attempt %0d", attempt));
   end
   autostart = 1'b0;
   note($sformatf("%0d commands accepted beside %0d power-on steps", accepted, steps));
@@ -1983,8 +2003,13 @@ task automatic test_meet_power_on_command();
         accepted,
         STATUS_DEPTH - steps
         ));
+  reg_write(REG_ERROR, 32'h0);
+  submit(command_word(CMD_CLEAR_LOG), error, cycles);
+  check(error, "command accepted past the entries that the power-on steps leave");
   reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF,
              "ERROR after the command past the free entries");
+  reg_read(REG_STATUS, value);
+  check(value[9], $sformatf("STATUS 0x%08h: power-on sequence not running", value));
 
   // Steps first, then the commands
   limit = cycle + 3000000;
@@ -2281,6 +2306,98 @@ task automatic test_tap_partial_shift();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// Command right after an abort
+
+// A command accepted after an ABORT, before the stopped command has posted, is not flushed.
+// Over APB the two writes go back to back. A TAP command racing the APB ABORT runs when the
+// abort comes first or in the same cycle, and is flushed from some earlier arrival on.
+task automatic test_meet_abort_command();
+  logic [31:0] apb_data;
+  logic [31:0] tap_data;
+  bit apb_error;
+  bit tap_error;
+  bit completed;
+  bit error;
+  bit flushed_before = 1'b0;
+  longint unsigned start;
+  longint unsigned setup;
+  int skew;
+  int base = 0;
+  int same_cycle = 0;
+  int group;
+  int unsigned next_number = 0;
+  completion_t entry;
+  group = parallel_group();
+  load_pause_program(4000);
+
+  // APB ABORT and APB command back to back
+  submit_ok(long_run_word(group));
+  wait_cycles(50);
+  apb.write(REG_ABORT, 32'h1, error);
+  apb.write(REG_CMD, command_word(CMD_CLEAR_LOG), apb_error);
+  check(!error && !apb_error, "ABORT or the command after it got PSLVERR");
+  expect_completion(5000, 0, CMD_RUN, SRC_APB, ST_ABORTED, "run stopped by the abort");
+  expect_completion(5000, 1, CMD_CLEAR_LOG, SRC_APB, ST_OK, "command right after the abort");
+  pop_completion(entry);
+  check(!entry.valid, "extra completion record after the abort");
+  next_number = 2;
+  if (!BUILD_HAS_TAP) return;
+
+  // TAP command against the APB ABORT
+  meet_calibrate();
+  for (int round = 0; round < MEET_ROUNDS; round++) begin
+    int lead;
+    bit flushed;
+    lead = meet_lead(round, base);
+    submit_ok(long_run_word(group));
+    meet_tap_prepare(1'b1, REG_CMD, command_word(CMD_CLEAR_LOG));
+    wait_cycles(8);
+    meet_race(lead, 1'b1, REG_ABORT, 32'h1, apb_data, apb_error, start, setup);
+    meet_tap_result(tap_data, tap_error, completed);
+    skew = meet_skew(setup, MEET_APB_WRITE, start, MEET_TAP_WRITE);
+    if (round == 0) base = -skew;
+    if (skew == 0) same_cycle++;
+    check(!apb_error && completed && !tap_error, $sformatf(
+          "abort race, lead %0d: an access failed", lead));
+    expect_completion(5000, next_number, CMD_RUN, SRC_APB, ST_ABORTED, $sformatf(
+                      "abort race at skew %0d: run", skew));
+    wait_completion(5000, entry);
+    check(
+        entry.valid && entry.number == (next_number + 1) % 256 && entry.source == SRC_TAP &&
+              (entry.status == ST_OK || entry.status == ST_ABORTED),
+        $sformatf(
+        "abort race at skew %0d: TAP command seq %0d source %0d %s",
+        skew,
+        entry.number,
+        entry.source,
+        status_name(
+            entry.status
+        )
+        ));
+    flushed = entry.status == ST_ABORTED;
+    note($sformatf(
+         "abort race lead %0d skew %0d: TAP command %s",
+         lead,
+         skew,
+         meet_pick(
+             flushed, "flushed", "ran"
+         )
+         ));
+    if (skew <= 0)
+      check(!flushed, $sformatf("skew %0d: TAP command after the abort was flushed", skew));
+    if (round > 0) begin
+      check(!(flushed_before && !flushed), $sformatf(
+            "lead %0d: TAP command ran after a flush at a smaller lead", lead));
+      flushed_before = flushed;
+    end
+    pop_completion(entry);
+    check(!entry.valid, $sformatf("abort race at skew %0d: extra completion record", skew));
+    next_number += 2;
+  end
+  check(same_cycle > 0, "no TAP command met the abort in one cycle");
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // Dispatch, one process per test
 
 initial begin : run_meet_register_write
@@ -2431,6 +2548,14 @@ initial begin : run_tap_partial_shift
   wait (dispatch_ready);
   if (test_name == "tap_partial_shift") begin
     test_tap_partial_shift();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_meet_abort_command
+  wait (dispatch_ready);
+  if (test_name == "meet_abort_command") begin
+    test_meet_abort_command();
     dispatch_done = 1'b1;
   end
 end
