@@ -87,7 +87,8 @@ First review
      - The smallest top level was past the place-and-route limit.
      - medium
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
-       a reduced build, part by part because the reduced build is still 77,764 cells.
+       a reduced build, part by part because the reduced build is still 78,867 cells
+       (``make synth-pnr``).
      - not yet covered. ``make pnr`` has not routed a part yet (see Known issues)
    * - F12
      - Conservation was stated in events while one event makes many records.
@@ -98,8 +99,9 @@ First review
      - Lane weights changed during a run unbalanced the token pool.
      - medium
      - Configuration is locked and each group's cost is latched at admission.
-     - budget proof of ``make formal``, token assertion of the scheduler checker in every
-       top-level run, ``f4_lock``; no directed top-level test puts costs past the budget
+     - ``f13_weight_budget``, ``admit_budget_eight`` and ``admit_budget_random`` (group
+       costs past the budget), ``f4_lock``, the budget proof of ``make formal`` and the token
+       assertion of the scheduler checker in every top-level run
    * - F14
      - The test-time rule did not say where a group's time starts and ends.
      - low
@@ -161,7 +163,8 @@ Second review
      - high
      - The TAP state, instruction and request flops are reset asynchronously by
        ``trst_n``, and the core discards a request level present when its reset ends.
-     - ``s6_tck_stopped``
+     - ``s6_tck_stopped``, ``tap_reset_reject`` and ``reset_mid_command`` (core reset with
+       a TAP request on its way)
    * - S7
      - The fail arbiter was 144 bits wide whatever the lanes, and the comparator lanes held
        about 118,000 flops.
