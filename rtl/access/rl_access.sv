@@ -21,8 +21,8 @@ module rl_access
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [           3:0] pstrb,
-    input  logic [           2:0] pprot,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [APB_PROT_W-1:0] pprot,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -63,7 +63,7 @@ module rl_access
   logic apb_write;
   logic [APB_ADDR_W-1:2] apb_addr;
   logic [APB_DATA_W-1:0] apb_wdata;
-  logic [3:0] apb_strobe;
+  logic [APB_STRB_W-1:0] apb_strobe;
   logic apb_privileged;
   logic apb_grant;
 
@@ -90,11 +90,11 @@ module rl_access
   logic [APB_DATA_W-1:0] lane_read_data;
   logic [APB_DATA_W-1:0] ucode_read_data;
   logic [APB_DATA_W-1:0] window_write_data;
-  logic [3:0] window_write_strobe;
+  logic [APB_STRB_W-1:0] window_write_strobe;
 
   // Configuration
   logic [BUDGET_W-1:0] budget;
-  logic [31:0] watchdog;
+  logic [RUN_CYCLES_W-1:0] watchdog;
   logic [ELEM_W:0] program_length;
   logic program_ok;
   logic program_serial_ok;

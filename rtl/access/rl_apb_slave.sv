@@ -14,8 +14,8 @@ module rl_apb_slave
     // Address bits 1:0 and PPROT bits 2:1 are ignored
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [           3:0] pstrb,
-    input  logic [           2:0] pprot,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [APB_PROT_W-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
@@ -26,7 +26,7 @@ module rl_apb_slave
     output logic                     request_write,
     output logic    [APB_ADDR_W-1:2] request_addr,
     output logic    [APB_DATA_W-1:0] request_wdata,
-    output logic    [           3:0] request_strobe,
+    output logic    [APB_STRB_W-1:0] request_strobe,
     output logic                     request_privileged,
     input  logic                     grant,
     input  logic                     response_valid,
@@ -44,7 +44,7 @@ module rl_apb_slave
   assign request_write = pwrite;
   assign request_addr = paddr[APB_ADDR_W-1:2];
   assign request_wdata = pwdata;
-  assign request_strobe = pwrite ? pstrb : 4'h0;
+  assign request_strobe = pwrite ? pstrb : '0;
   assign request_privileged = pprot[PPROT_PRIVILEGED_BIT];
 
   always_ff @(posedge clk) begin

@@ -33,7 +33,7 @@ module rl_cmd_check
 
   assign opcode = command[OPCODE_W-1:0];
   assign mask = command[CMD_RUN_MASK_LSB+:NUM_GROUP];
-  assign program_select = prog_sel_e'(command[CMD_RUN_PROG_LSB+:2]);
+  assign program_select = prog_sel_e'(command[CMD_RUN_PROG_LSB+:$bits(prog_sel_e)]);
   assign merge = command[CMD_APPLY_MERGE_BIT];
 
   // Decode the opcode and its reserved bits

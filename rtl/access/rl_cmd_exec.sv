@@ -25,7 +25,7 @@ module rl_cmd_exec
     input logic abort_request,
     input logic tap_cancel,
 
-    input logic [31:0] watchdog,
+    input logic [RUN_CYCLES_W-1:0] watchdog,
 
     // Completion records
     input  logic                         status_pop,
@@ -156,7 +156,7 @@ module rl_cmd_exec
   source_e current_source;
   logic stop_issued;
   status_e stop_status;
-  logic [31:0] run_cycles;
+  logic [RUN_CYCLES_W-1:0] run_cycles;
   logic stop_now;
   logic watchdog_hit;
 
@@ -174,7 +174,7 @@ module rl_cmd_exec
 
   // Decode the accepted command
   assign push_args.group_mask = push_command[CMD_RUN_MASK_LSB+:NUM_GROUP];
-  assign push_args.program_select = prog_sel_e'(push_command[CMD_RUN_PROG_LSB+:2]);
+  assign push_args.program_select = prog_sel_e'(push_command[CMD_RUN_PROG_LSB+:$bits(prog_sel_e)]);
   assign push_args.retest = push_command[CMD_RUN_RETEST_LSB+:RETEST_W];
   assign push_args.hold_on_full = push_command[CMD_RUN_HOLD_BIT];
 
@@ -182,7 +182,7 @@ module rl_cmd_exec
     push_entry.status = (tap_cancel && push_source == SRC_TAP) ? ST_ABORTED : ST_OK;
     push_entry.sequence_number = next_sequence;
     push_entry.source = push_source;
-    push_entry.opcode = cmd_opcode_e'(push_command[3:0]);
+    push_entry.opcode = cmd_opcode_e'(push_command[$bits(cmd_opcode_e)-1:0]);
     push_entry.merge = push_command[CMD_APPLY_MERGE_BIT];
     push_entry.args = (push_entry.opcode == CMD_RUN) ? push_args : '0;
   end

@@ -25,7 +25,7 @@ module rl_regfile
     input  logic                  apb_write,
     input  logic [APB_ADDR_W-1:2] apb_addr,
     input  logic [APB_DATA_W-1:0] apb_wdata,
-    input  logic [           3:0] apb_strobe,
+    input  logic [APB_STRB_W-1:0] apb_strobe,
     input  logic                  apb_privileged,
     output logic                  apb_grant,
 
@@ -43,14 +43,14 @@ module rl_regfile
     output logic                     response_error,
 
     // Configuration
-    output logic                   stream_enable,
-    output logic [           15:0] hold_timeout,
-    output logic [   BUDGET_W-1:0] budget,
-    output logic [           31:0] watchdog,
-    output logic [    PAUSE_W-1:0] pause_cycles,
-    output logic [       ELEM_W:0] program_length,
-    output logic [   MEM_ID_W-1:0] repair_select,
-    output logic [FUSE_ADDR_W-1:0] image_index,
+    output logic                      stream_enable,
+    output logic [HOLD_TIMEOUT_W-1:0] hold_timeout,
+    output logic [      BUDGET_W-1:0] budget,
+    output logic [  RUN_CYCLES_W-1:0] watchdog,
+    output logic [       PAUSE_W-1:0] pause_cycles,
+    output logic [          ELEM_W:0] program_length,
+    output logic [      MEM_ID_W-1:0] repair_select,
+    output logic [   FUSE_ADDR_W-1:0] image_index,
 
     // Lane and microcode windows
     output logic                  window_write_lane,
@@ -61,7 +61,7 @@ module rl_regfile
     output logic                  ucode_control_word,
     input  logic [APB_DATA_W-1:0] ucode_read_data,
     output logic [APB_DATA_W-1:0] window_write_data,
-    output logic [           3:0] window_write_strobe,
+    output logic [APB_STRB_W-1:0] window_write_strobe,
 
     // Commands
     output logic    [APB_DATA_W-1:0] command_word,
@@ -88,19 +88,19 @@ module rl_regfile
     input logic log_clear,
 
     // Fail log
-    output logic                      log_pop,
-    input  logic                      log_head_valid,
-    input  record_t                   log_head,
-    input  logic    [LOG_COUNT_W-1:0] log_count,
-    input  logic    [           31:0] log_dropped,
-    input  logic                      log_overflow,
-    input  logic    [    NUM_MEM-1:0] mem_fail,
+    output logic                       log_pop,
+    input  logic                       log_head_valid,
+    input  record_t                    log_head,
+    input  logic    [ LOG_COUNT_W-1:0] log_count,
+    input  logic    [DROP_COUNT_W-1:0] log_dropped,
+    input  logic                       log_overflow,
+    input  logic    [     NUM_MEM-1:0] mem_fail,
 
     // Repair readout
     input repair_t                        repair_word,
     input spare_flags_t                   spare_defect,
     input logic                           fuse_valid,
-    input logic         [           31:0] image_data,
+    input logic         [FUSE_DATA_W-1:0] image_data,
     input logic         [FUSE_ADDR_W-1:0] image_length,
 
     // Results
@@ -110,8 +110,8 @@ module rl_regfile
     output logic irq
 );
 
-
   localparam int VERDICT_FIELD_W = 4;
+  localparam int VERDICTS_PER_WORD = APB_DATA_W / VERDICT_FIELD_W;
   localparam int ERROR_COUNT_W = 16;
   localparam int IRQ_W = 3;
   localparam int IRQ_STATUS_BIT = 0;
@@ -125,7 +125,7 @@ module rl_regfile
   logic request_write;
   logic [APB_ADDR_W-1:0] request_addr;
   logic [APB_DATA_W-1:0] request_wdata;
-  logic [3:0] request_strobe;
+  logic [APB_STRB_W-1:0] request_strobe;
   logic request_privileged;
   logic cooldown;
 
@@ -156,8 +156,8 @@ module rl_regfile
   logic tap_hold_valid;
   logic [IRQ_W-1:0] irq_status;
 
-  logic [63:0] fail_bits;
-  logic [63:0] tested_bits;
+  logic [MAX_MEM-1:0] fail_bits;
+  logic [MAX_MEM-1:0] tested_bits;
   logic [VERDICT_SLOTS-1:0][APB_DATA_W-1:0] verdict_word;
 
   // Grant one access at a time, APB ahead of the TAP. The cycle after each access is left
@@ -188,29 +188,32 @@ module rl_regfile
       request_write <= tap_write;
       request_addr <= {tap_addr, 2'b00};
       request_wdata <= tap_wdata;
-      request_strobe <= 4'hF;
+      request_strobe <= '1;
       request_privileged <= 1'b1;
     end
   end
 
   // Merge a write under its byte strobes
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(
-      logic [APB_DATA_W-1:0] old_value, logic [APB_DATA_W-1:0] new_value, logic [3:0] strobe);
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
+                                                        logic [APB_DATA_W-1:0] new_value,
+                                                        logic [APB_STRB_W-1:0] strobe);
     logic [APB_DATA_W-1:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+      result[BYTE_W*lane+:BYTE_W] =
+          strobe[lane] ? new_value[BYTE_W*lane+:BYTE_W] : old_value[BYTE_W*lane+:BYTE_W];
     end
     return result;
   endfunction
 
   // Readout vectors
-  assign fail_bits   = 64'(mem_fail);
-  assign tested_bits = 64'(lane_tested);
+  assign fail_bits   = MAX_MEM'(mem_fail);
+  assign tested_bits = MAX_MEM'(lane_tested);
 
   always_comb begin
     verdict_word = '0;
     for (int mem = 0; mem < NUM_MEM; mem++) begin
-      verdict_word[mem/8][VERDICT_FIELD_W*(mem%8)+:3] = verdict[mem];
+      verdict_word[mem/VERDICTS_PER_WORD][VERDICT_FIELD_W*(mem%VERDICTS_PER_WORD)+:VERDICT_W] =
+          verdict[mem];
     end
   end
 
@@ -310,24 +313,26 @@ module rl_regfile
       REG_LOG_COUNT: read_value = 32'(log_count);
       REG_DROP_COUNT: read_value = log_dropped;
       REG_LOG_LO: begin
-        read_value = (request_source == SRC_TAP) ? tap_hold[31:0] : apb_hold[31:0];
+        read_value = (request_source == SRC_TAP) ?
+            tap_hold[APB_DATA_W-1:0] : apb_hold[APB_DATA_W-1:0];
       end
       REG_LOG_HI: begin
-        read_value = (request_source == SRC_TAP) ? tap_hold[63:32] : apb_hold[63:32];
+        read_value = (request_source == SRC_TAP) ?
+            tap_hold[RECORD_W-1:APB_DATA_W] : apb_hold[RECORD_W-1:APB_DATA_W];
       end
       REG_LOG_VALID: begin
         read_value = 32'((request_source == SRC_TAP) ? tap_hold_valid : apb_hold_valid);
       end
-      REG_FAIL_LO: read_value = fail_bits[31:0];
-      REG_FAIL_HI: read_value = fail_bits[63:32];
-      REG_TESTED_LO: read_value = tested_bits[31:0];
-      REG_TESTED_HI: read_value = tested_bits[63:32];
+      REG_FAIL_LO: read_value = fail_bits[APB_DATA_W-1:0];
+      REG_FAIL_HI: read_value = fail_bits[MAX_MEM-1:APB_DATA_W];
+      REG_TESTED_LO: read_value = tested_bits[APB_DATA_W-1:0];
+      REG_TESTED_HI: read_value = tested_bits[MAX_MEM-1:APB_DATA_W];
       REG_REPAIR_SEL: begin
         writable   = 1'b1;
         read_value = 32'(repair_select);
       end
-      REG_REPAIR_LO: read_value = repair_word[31:0];
-      REG_REPAIR_HI: read_value = 32'(repair_word[REPAIR_W-1:32]);
+      REG_REPAIR_LO: read_value = repair_word[APB_DATA_W-1:0];
+      REG_REPAIR_HI: read_value = 32'(repair_word[REPAIR_W-1:APB_DATA_W]);
       REG_FUSE_STATUS: read_value = 32'(fuse_valid);
       REG_IMAGE_INDEX: begin
         writable   = 1'b1;
@@ -360,7 +365,7 @@ module rl_regfile
     if (!mapped) begin
       reject_code = ST_BAD_ADDRESS;
     end else if (request_write) begin
-      if (!writable || !request_privileged || (command_register && request_strobe != 4'hF)) begin
+      if (!writable || !request_privileged || (command_register && request_strobe != '1)) begin
         reject_code = ST_BAD_ADDRESS;
       end else if (lockable && locked) begin
         reject_code = ST_LOCKED;
@@ -411,7 +416,7 @@ module rl_regfile
         REG_IRQ_ENABLE: irq_enable <= merged_write[IRQ_W-1:0];
         REG_BUDGET: budget <= merged_write[BUDGET_W-1:0];
         REG_WATCHDOG: watchdog <= merged_write;
-        REG_HOLD_TIMEOUT: hold_timeout <= merged_write[15:0];
+        REG_HOLD_TIMEOUT: hold_timeout <= merged_write[HOLD_TIMEOUT_W-1:0];
         REG_PAUSE: pause_cycles <= merged_write[PAUSE_W-1:0];
         REG_PROG_LEN: program_length <= merged_write[ELEM_W:0];
         REG_REPAIR_SEL: repair_select <= merged_write[MEM_ID_W-1:0];

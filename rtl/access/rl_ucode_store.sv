@@ -14,7 +14,7 @@ module rl_ucode_store
     input  logic [   INDEX_W-1:0] index,
     input  logic                  control_word,
     input  logic [APB_DATA_W-1:0] write_data,
-    input  logic [           3:0] write_strobe,
+    input  logic [APB_STRB_W-1:0] write_strobe,
     output logic [APB_DATA_W-1:0] read_data,
 
     // Program length
@@ -39,8 +39,8 @@ module rl_ucode_store
 
   // Expand byte strobes
   always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      byte_mask[8*lane+:8] = {8{write_strobe[lane]}};
+    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+      byte_mask[BYTE_W*lane+:BYTE_W] = {BYTE_W{write_strobe[lane]}};
     end
   end
 
@@ -50,28 +50,34 @@ module rl_ucode_store
     logic ended;
     logic legal_bits;
     ended = 1'b0;
-    legal_bits = (ops[3:0] != OP_NONE);
+
+    // Reject an empty element, codes 8 to 15 and operations after an empty slot
+    legal_bits = (ops[OP_CODE_W-1:0] != OP_NONE);
     for (int slot = 0; slot < OPS_PER_ELEM; slot++) begin
-      if (ops[4*slot+3]) begin
+      if (ops[OP_CODE_W*slot+OP_CODE_W-1]) begin
         legal_bits = 1'b0;
       end
-      if (ops[4*slot+:4] == OP_NONE) begin
+      if (ops[OP_CODE_W*slot+:OP_CODE_W] == OP_NONE) begin
         ended = 1'b1;
       end else if (ended) begin
         legal_bits = 1'b0;
       end
     end
-    if (control_bits[UCTL_ORDER_LSB+:2] == 2'd3) begin
+
+    // Reject the reserved order and scheme codes
+    if (control_bits[UCTL_ORDER_LSB+:ORDER_W] == 2'd3) begin
       legal_bits = 1'b0;
     end
-    if (control_bits[UCTL_SCHEME_LSB+:2] == 2'd3) begin
+    if (control_bits[UCTL_SCHEME_LSB+:SCHEME_W] == 2'd3) begin
       legal_bits = 1'b0;
     end
-    if (control_bits[UCTL_BG_KIND_LSB+:3] > BG_BIT_INDEX) begin
+
+    // Reject unknown backgrounds and a select outside the bit-index background
+    if (control_bits[UCTL_BG_KIND_LSB+:BG_KIND_W] > BG_BIT_INDEX) begin
       legal_bits = 1'b0;
     end
-    if (control_bits[UCTL_BG_KIND_LSB+:3] != BG_BIT_INDEX
-        && control_bits[UCTL_BG_SELECT_LSB+:3] != '0) begin
+    if (control_bits[UCTL_BG_KIND_LSB+:BG_KIND_W] != BG_BIT_INDEX
+        && control_bits[UCTL_BG_SELECT_LSB+:BG_SELECT_W] != '0) begin
       legal_bits = 1'b0;
     end
     return legal_bits;
@@ -86,9 +92,10 @@ module rl_ucode_store
     written = 1'b0;
     legal_bits = 1'b1;
     for (int slot = 0; slot < OPS_PER_ELEM; slot++) begin
-      if (ops[4*slot+:4] == OP_NONE) begin
+      if (ops[OP_CODE_W*slot+:OP_CODE_W] == OP_NONE) begin
         ended = 1'b1;
-      end else if (!ended && (ops[4*slot+:4] == OP_W0 || ops[4*slot+:4] == OP_W1)) begin
+      end else if (!ended && (ops[OP_CODE_W*slot+:OP_CODE_W] == OP_W0
+                              || ops[OP_CODE_W*slot+:OP_CODE_W] == OP_W1)) begin
         if (written) begin
           legal_bits = 1'b0;
         end
@@ -126,11 +133,12 @@ module rl_ucode_store
     end
 
     assign ucode.element[element].ops = ops_word[element];
-    assign ucode.element[element].order = order_e'(control[element][UCTL_ORDER_LSB+:2]);
-    assign ucode.element[element].scheme = scheme_e'(control[element][UCTL_SCHEME_LSB+:2]);
+    assign ucode.element[element].order = order_e'(control[element][UCTL_ORDER_LSB+:ORDER_W]);
+    assign ucode.element[element].scheme = scheme_e'(control[element][UCTL_SCHEME_LSB+:SCHEME_W]);
     assign ucode.element[element].background.kind =
-        bg_kind_e'(control[element][UCTL_BG_KIND_LSB+:3]);
-    assign ucode.element[element].background.select = control[element][UCTL_BG_SELECT_LSB+:3];
+        bg_kind_e'(control[element][UCTL_BG_KIND_LSB+:BG_KIND_W]);
+    assign ucode.element[element].background.select =
+        control[element][UCTL_BG_SELECT_LSB+:BG_SELECT_W];
     assign ucode.element[element].shift_right = control[element][UCTL_SHIFT_RIGHT_BIT];
   end
 

@@ -76,7 +76,8 @@ module rl_bira_update
       end
     end
     for (int slot = 0; slot < STORE_CELLS; slot++) begin
-      store_row_hit[slot] = state_in.entry[slot].valid && (state_in.entry[slot].row == event_in.row);
+      store_row_hit[slot] = state_in.entry[slot].valid &&
+          (state_in.entry[slot].row == event_in.row);
       for (int part = 0; part < EVENT_CELLS; part++) begin
         store_col_hit[part][slot] = state_in.entry[slot].valid &&
             (state_in.entry[slot].column == cell_column[part]);

@@ -72,7 +72,8 @@ module rl_bira_checker
 
   // A single-bit event carries no second column
   event_second_clear :
-  assert property (event_valid && (event_data.bit_count == 2'd1) |-> event_data.column_second == '0);
+  assert property (event_valid && (event_data.bit_count == 2'd1)
+                   |-> event_data.column_second == '0);
 
   // Every taken event is applied in the next cycle
   event_applied :

@@ -103,7 +103,8 @@ module rl_repair_checker
   fuse_address_stable :
   assert property (fuse_req && !fuse_ack |=> !fuse_req || $stable(fuse_addr));
   fuse_request_held :
-  assert property (fuse_req && !fuse_ack && !abort && (wait_cycles < WAIT_W'(ACK_LIMIT - 1)) |=> fuse_req);
+  assert property (fuse_req && !fuse_ack && !abort && (wait_cycles < WAIT_W'(ACK_LIMIT - 1))
+                   |=> fuse_req);
   fuse_wait_bounded :
   assert property (fuse_req |-> wait_cycles < WAIT_W'(ACK_LIMIT));
   fuse_request_closed :

@@ -26,7 +26,8 @@ module rl_collar_serial #(
     assign write_word = serial_in;
     assign unused_direction = ^{shift_right, source};
   end else begin : g_shift
-    assign write_word = shift_right ? {serial_in, source[WIDTH-1:1]} : {source[WIDTH-2:0], serial_in};
+    assign write_word = shift_right ?
+        {serial_in, source[WIDTH-1:1]} : {source[WIDTH-2:0], serial_in};
   end
 
   // Keep the last word read or written

@@ -9,7 +9,7 @@ interface rl_log_if #(
   // Control
   logic clear;
   logic stream_enable;
-  logic [15:0] hold_timeout;
+  logic [HOLD_TIMEOUT_W-1:0] hold_timeout;
 
   // Register-window readout
   logic pop;
@@ -18,7 +18,7 @@ interface rl_log_if #(
 
   // Counters and flags
   logic [$clog2(FIFO_DEPTH+1)-1:0] count;
-  logic [31:0] dropped;
+  logic [DROP_COUNT_W-1:0] dropped;
   logic overflow;
   logic [NUM_MEM-1:0] mem_fail;
   logic [NUM_MEM-1:0] mem_suspect;

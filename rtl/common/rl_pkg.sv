@@ -72,9 +72,19 @@ package rl_pkg;
   localparam int RECORD_W = 64;
   localparam int FUSE_ADDR_W = 8;
   localparam int FUSE_DATA_W = 32;
+  localparam int BYTE_W = 8;
+  localparam int APB_STRB_W = APB_DATA_W / BYTE_W;
+  localparam int APB_PROT_W = 3;
+
+  // Register field widths
+  localparam int RUN_CYCLES_W = 32;
+  localparam int HOLD_TIMEOUT_W = 16;
+  localparam int DROP_COUNT_W = 32;
 
   // Microcode operation codes, 8 to 15 are illegal
-  typedef enum logic [3:0] {
+  localparam int OP_CODE_W = 4;
+
+  typedef enum logic [OP_CODE_W-1:0] {
     OP_NONE  = 4'd0,
     OP_R0    = 4'd1,
     OP_R1    = 4'd2,
@@ -85,19 +95,24 @@ package rl_pkg;
     OP_PAUSE = 4'd7
   } op_code_e;
 
-  typedef enum logic [1:0] {
+  localparam int ORDER_W = 2;
+  localparam int SCHEME_W = 2;
+  localparam int BG_KIND_W = 3;
+  localparam int BG_SELECT_W = 3;
+
+  typedef enum logic [ORDER_W-1:0] {
     ORDER_UP     = 2'd0,
     ORDER_DOWN   = 2'd1,
     ORDER_EITHER = 2'd2
   } order_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [SCHEME_W-1:0] {
     SCHEME_FAST_COLUMN = 2'd0,
     SCHEME_FAST_ROW    = 2'd1,
     SCHEME_COMPLEMENT  = 2'd2
   } scheme_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [BG_KIND_W-1:0] {
     BG_SOLID      = 3'd0,
     BG_CHECKER    = 3'd1,
     BG_ROW_STRIPE = 3'd2,
@@ -106,17 +121,17 @@ package rl_pkg;
   } bg_kind_e;
 
   typedef struct packed {
-    bg_kind_e   kind;
-    logic [2:0] select;
+    bg_kind_e               kind;
+    logic [BG_SELECT_W-1:0] select;
   } bg_t;
 
   // Microcode element, 43 bits
   typedef struct packed {
-    logic                      shift_right;
-    bg_t                       background;
-    scheme_e                   scheme;
-    order_e                    order;
-    logic [OPS_PER_ELEM*4-1:0] ops;
+    logic                              shift_right;
+    bg_t                               background;
+    scheme_e                           scheme;
+    order_e                            order;
+    logic [OPS_PER_ELEM*OP_CODE_W-1:0] ops;
   } element_t;
 
   // Register image of an element control word
@@ -351,7 +366,9 @@ package rl_pkg;
 
   localparam int SPARE_FLAGS_W = $bits(spare_flags_t);
 
-  typedef enum logic [2:0] {
+  localparam int VERDICT_W = 3;
+
+  typedef enum logic [VERDICT_W-1:0] {
     VERDICT_NOT_TESTED   = 3'd0,
     VERDICT_PASS         = 3'd1,
     VERDICT_REPAIRABLE   = 3'd2,
@@ -417,6 +434,7 @@ package rl_pkg;
   localparam logic [15:0] FUSE_MAGIC = 16'hF05E;
   localparam logic [7:0] FUSE_VERSION = 8'h01;
   localparam logic [7:0] FUSE_VERSION_FLAGS = 8'h02;
+  localparam int FUSE_COUNT_W = 8;
   localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
 
 
@@ -461,8 +479,8 @@ package rl_pkg;
 
   // Reset values
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
-  localparam logic [31:0] WATCHDOG_RESET = 32'hFFFF_FFFF;
-  localparam logic [15:0] HOLD_TIMEOUT_RESET = 16'h0400;
+  localparam logic [RUN_CYCLES_W-1:0] WATCHDOG_RESET = '1;
+  localparam logic [HOLD_TIMEOUT_W-1:0] HOLD_TIMEOUT_RESET = HOLD_TIMEOUT_W'('h400);
   localparam logic [PAUSE_W-1:0] PAUSE_RESET = PAUSE_W'(16);
 
   // TAP

@@ -20,7 +20,7 @@ interface rl_repair_if #(
   spare_flags_t defect_flags;
   logic fuse_valid;
   logic [FUSE_ADDR_W-1:0] image_index;
-  logic [31:0] image_data;
+  logic [FUSE_DATA_W-1:0] image_data;
   logic [FUSE_ADDR_W-1:0] image_length;
 
   modport access (

@@ -15,11 +15,11 @@ module rl_ora_log #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Policy
-    input  logic        hold_on_full,
-    input  logic [15:0] hold_timeout,
-    input  logic        stream_enable,
-    input  logic        clear,
-    output logic        log_hold,
+    input  logic                              hold_on_full,
+    input  logic [rl_pkg::HOLD_TIMEOUT_W-1:0] hold_timeout,
+    input  logic                              stream_enable,
+    input  logic                              clear,
+    output logic                              log_hold,
 
     // Register-window pop
     input  logic            pop,
@@ -33,7 +33,7 @@ module rl_ora_log #(
 
     // Counters
     output logic [$clog2(FIFO_DEPTH+1)-1:0] count,
-    output logic [                    31:0] dropped,
+    output logic [rl_pkg::DROP_COUNT_W-1:0] dropped,
     output logic                            overflow,
     output logic [                    31:0] observed
 );
@@ -45,7 +45,7 @@ module rl_ora_log #(
   localparam int KEY_W = RECORD_KEY_W;
   localparam int OBSERVATION_W = REPEAT_W + 1;
   localparam int MERGE_W = REPEAT_W + 2;
-  localparam int TIMER_W = 16;
+  localparam int TIMER_W = HOLD_TIMEOUT_W;
 
   typedef logic [KEY_W-1:0] key_t;
 
@@ -99,7 +99,7 @@ module rl_ora_log #(
   // Counters and hold
   logic [OBSERVATION_W-1:0] drop_amount;
   logic [OBSERVATION_W-1:0] drop_pending;
-  logic [32:0] dropped_sum;
+  logic [DROP_COUNT_W:0] dropped_sum;
   logic [COUNT_W+1:0] committed;
   logic hold_condition;
   logic [TIMER_W-1:0] hold_timer;
@@ -268,7 +268,7 @@ module rl_ora_log #(
   assign rec_data = stream_record;
 
   // Observation and drop counters
-  assign dropped_sum = {1'b0, dropped} + 33'(drop_pending);
+  assign dropped_sum = {1'b0, dropped} + (DROP_COUNT_W + 1)'(drop_pending);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -282,7 +282,7 @@ module rl_ora_log #(
       end
       drop_pending <= drop_amount;
       if (drop_pending != '0) begin
-        dropped  <= dropped_sum[32] ? '1 : dropped_sum[31:0];
+        dropped  <= dropped_sum[DROP_COUNT_W] ? '1 : dropped_sum[DROP_COUNT_W-1:0];
         overflow <= 1'b1;
       end
     end

@@ -31,6 +31,9 @@ module rl_repair_fuse
   localparam int ENTRY_MEMORY_LSB = 26;
   localparam int ENTRY_SPARE_W = 30;
   localparam int ENTRY_POSITION_W = 2;
+  localparam logic [ENTRY_POSITION_W-1:0] ENTRY_WORD_A = 2'd0;
+  localparam logic [ENTRY_POSITION_W-1:0] ENTRY_WORD_B = 2'd1;
+  localparam logic [ENTRY_POSITION_W-1:0] ENTRY_WORD_C = 2'd2;
 
   typedef enum logic [1:0] {
     FUSE_IDLE    = 2'd0,
@@ -76,7 +79,7 @@ module rl_repair_fuse
   // Fields of the word being checked
   logic header_ok;
   logic header_with_flags;
-  logic [7:0] entry_count;
+  logic [FUSE_COUNT_W-1:0] entry_count;
   logic entry_last;
   logic [FUSE_DATA_W-1:0] column_word;
   spare_flags_t entry_flags;
@@ -87,15 +90,16 @@ module rl_repair_fuse
   logic [ADDR_W:0] row_limit;
   logic [PHYS_COL_W:0] col_limit;
 
-  assign entry_count = word[7:0];
+  assign entry_count = word[FUSE_COUNT_W-1:0];
   assign header_with_flags = (word[HEADER_MAGIC_LSB-1:HEADER_VERSION_LSB] == FUSE_VERSION_FLAGS);
-  assign header_ok = (word[31:HEADER_MAGIC_LSB] == FUSE_MAGIC) &&
+  assign header_ok = (word[FUSE_DATA_W-1:HEADER_MAGIC_LSB] == FUSE_MAGIC) &&
       ((word[HEADER_MAGIC_LSB-1:HEADER_VERSION_LSB] == FUSE_VERSION) || header_with_flags) &&
       (32'(entry_count) <= NUM_MEM);
 
   // Word A holds the rows, word B the columns and the memory, word C the flags. An entry is
   // checked on its last word.
-  assign entry_last = with_flags ? (entry_position == 2'd2) : (entry_position == 2'd1);
+  assign entry_last = with_flags ?
+      (entry_position == ENTRY_WORD_C) : (entry_position == ENTRY_WORD_B);
   assign column_word = with_flags ? second_word : word;
   assign entry_flags = with_flags ? word[SPARE_FLAGS_W-1:0] : '0;
   assign entry_memory = column_word[FUSE_DATA_W-1:ENTRY_MEMORY_LSB];
@@ -235,10 +239,10 @@ module rl_repair_fuse
     if ((state == FUSE_REQUEST) && fuse_ack) begin
       word <= fuse_rdata;
     end
-    if ((state == FUSE_CHECK) && (entry_position == 2'd0)) begin
+    if ((state == FUSE_CHECK) && (entry_position == ENTRY_WORD_A)) begin
       first_word <= word[ENTRY_SPARE_W-1:0];
     end
-    if ((state == FUSE_CHECK) && (entry_position == 2'd1)) begin
+    if ((state == FUSE_CHECK) && (entry_position == ENTRY_WORD_B)) begin
       second_word <= word;
     end
     if ((state == FUSE_CHECK) && (word_index != '0) && (word_index != crc_index) && entry_last &&

@@ -24,6 +24,10 @@ module rl_repair_image
   localparam int COUNT_W = $clog2(NUM_MEM + 1);
   localparam int ROW_FIELDS_W = 2 * (ADDR_W + 1);
   localparam int ENTRY_INDEX_W = FUSE_ADDR_W - 1;
+
+  // Header and CRC words around the entries
+  localparam int FRAME_WORDS = 2;
+
   localparam int THIRD_SCALE = 171;
   localparam int THIRD_SHIFT = 9;
   localparam int PRODUCT_W = FUSE_ADDR_W + THIRD_SHIFT;
@@ -56,9 +60,9 @@ module rl_repair_image
   logic [31:0] crc_second;
   logic [31:0] crc_third;
   logic [31:0] crc_word;
-  logic [31:0] first_data;
-  logic [31:0] second_data;
-  logic [31:0] third_data;
+  logic [FUSE_DATA_W-1:0] first_data;
+  logic [FUSE_DATA_W-1:0] second_data;
+  logic [FUSE_DATA_W-1:0] third_data;
   logic [FUSE_DATA_W-1:0] header_word;
   logic [FUSE_ADDR_W-1:0] read_offset;
   logic [PRODUCT_W-1:0] read_product;
@@ -92,7 +96,7 @@ module rl_repair_image
     end
   end
 
-  assign header_word = {FUSE_MAGIC, FUSE_VERSION_FLAGS, 8'(entry_total)};
+  assign header_word = {FUSE_MAGIC, FUSE_VERSION_FLAGS, FUSE_COUNT_W'(entry_total)};
 
   // Register the scanned words, so that the memory select and the CRC take separate
   // cycles
@@ -193,7 +197,7 @@ module rl_repair_image
             done <= 1'b1;
             crc_word <= (scan_take ? crc_third : crc) ^ CRC_FINAL_XOR;
             image_length <= FUSE_ADDR_W'({entry_total, 1'b0}) + FUSE_ADDR_W'(entry_total) +
-                FUSE_ADDR_W'(2);
+                FUSE_ADDR_W'(FRAME_WORDS);
           end
         endcase
       end

@@ -16,7 +16,6 @@ module rl_seq
   localparam int UCODE_INDEX_W = $clog2(UCODE_DEPTH);
   localparam logic [ELEM_W:0] UCODE_LIMIT = (ELEM_W + 1)'(UCODE_DEPTH);
   localparam logic [DEPTH_W-1:0] DEPTH_LIMIT = DEPTH_W'(MAX_DEPTH);
-  localparam int OP_CODE_W = 4;
   localparam int READ_COUNT_W = 2;
   localparam int RETEST_COUNT_W = 4;
 

@@ -25,7 +25,7 @@ module rl_seq_rom
     return result;
   endfunction
 
-  function automatic bg_t bit_index(logic [2:0] select);
+  function automatic bg_t bit_index(logic [BG_SELECT_W-1:0] select);
     return '{kind: BG_BIT_INDEX, select: select};
   endfunction
 

@@ -22,8 +22,8 @@ module rl_top
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [           3:0] pstrb,
-    input  logic [           2:0] pprot,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [APB_PROT_W-1:0] pprot,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -48,14 +48,14 @@ module rl_top
     output logic [RECORD_W-1:0] rec_data,
 
     // Power-on sequence and status
-    input  logic                    autostart,
-    output logic                    done,
-    output logic                    busy,
-    output logic                    irq,
-    output logic [NUM_MEM-1:0]      mem_fail,
-    output logic [NUM_MEM-1:0][2:0] mem_verdict,
-    output logic                    repair_busy,
-    output logic                    repair_chain_out,
+    input  logic                              autostart,
+    output logic                              done,
+    output logic                              busy,
+    output logic                              irq,
+    output logic [NUM_MEM-1:0]                mem_fail,
+    output logic [NUM_MEM-1:0][VERDICT_W-1:0] mem_verdict,
+    output logic                              repair_busy,
+    output logic                              repair_chain_out,
 
     // Functional ports of the memories
     input  logic [NUM_MEM-1:0]             func_ce,
