@@ -1322,13 +1322,12 @@ delays a TAP access by at most one APB access, because the register file is free
 TAP in the setup phase of the next APB transfer. TAP accesses have the privilege of
 ``pprot[0] = 1`` and all strobes.
 
-Five TMS ones from Shift-DR or Pause-DR pass through Update-DR on their way to
-Test-Logic-Reset, as IEEE 1149.1 prescribes. With ``REGACC`` selected, bit 45 then holds the
-last bit shifted in (from Shift-DR, ``tdi`` at the first of the five ones), and when it is 1
-the partly shifted register is sent as an access, which can be performed before the reset
-reaches the core. Hold ``tdi`` low in that cycle, or use ``trst_n``, to leave a shift
-without an access. A TAP command that has ended by the time the core sees the TAP reset
-keeps its own status.
+An Update-DR sends an access only when at least 46 bits have been shifted since the last
+Capture-DR. Five TMS ones from Shift-DR or Pause-DR pass through Update-DR on their way to
+Test-Logic-Reset, as IEEE 1149.1 prescribes, so a reset before 46 bits have been shifted
+sends no access, whatever bit 45 holds. A shift longer than 46 bits keeps the last 46 bits
+shifted in. A TAP command that has ended by the time the core sees the TAP reset keeps its
+own status.
 
 Concurrent requests
 -------------------
@@ -1522,7 +1521,7 @@ exercises the case, where there is one.
      - Reading the log
      - ``f8_holding_registers``
    * - Five TMS ones during a ``REGACC`` shift
-     - The partly shifted register is sent as an access when bit 45 is 1
+     - No access is sent, because fewer than 46 bits were shifted
      - TAP
      -
    * - ``REGACC`` update while an access is pending

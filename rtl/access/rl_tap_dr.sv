@@ -42,10 +42,13 @@ module rl_tap_dr
   localparam int DR_WRITE_BIT = 44;
   localparam int DR_GO_BIT = 45;
   localparam int IDCODE_W = 32;
+  localparam int SHIFT_COUNT_W = $clog2(TAP_DR_W + 1);
 
   logic [TAP_IR_W-1:0] instruction;
   logic [TAP_IR_W-1:0] ir_shift;
   logic [TAP_DR_W-1:0] dr_shift;
+  logic [SHIFT_COUNT_W-1:0] shift_count;
+  logic full_shift;
   logic select_regacc;
   logic select_idcode;
 
@@ -135,8 +138,21 @@ module rl_tap_dr
     end
   end
 
+  // Count the bits shifted since Capture-DR, saturating at the register length
+  always_ff @(posedge tck) begin
+    if (test_logic_reset || capture_dr) begin
+      shift_count <= '0;
+    end else if (shift_dr && !full_shift) begin
+      shift_count <= shift_count + 1'b1;
+    end
+  end
+
+  assign full_shift = (shift_count == SHIFT_COUNT_W'(TAP_DR_W));
+
   // Launch an access on Update-DR
-  assign go = update_dr && select_regacc && dr_shift[DR_GO_BIT];
+  // A reset by TMS from Shift-DR passes Update-DR, so a partly shifted register must not
+  // launch an access.
+  assign go = update_dr && select_regacc && full_shift && dr_shift[DR_GO_BIT];
   assign launch = go && !request && !acknowledge_sync && core_ready_sync;
   assign complete = request && acknowledge_sync;
 
