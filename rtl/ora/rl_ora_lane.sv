@@ -65,7 +65,7 @@ module rl_ora_lane
   localparam int LEVEL_W = $clog2(DEPTH + 2);
 
   // Hold at three entries. Nine more reads can arrive after the level is seen (compare
-  // latency plus the lane_hold, rl_sched and rl_seq registers), and one entry stays spare.
+  // latency plus the lane_hold, rl_sched and rl_seq registers), which fill the queue.
   localparam int HOLD_DELAY = 3;
   localparam int IN_FLIGHT = CMP_LAT + HOLD_DELAY;
   localparam int HOLD_LEVEL = DEPTH - IN_FLIGHT;
