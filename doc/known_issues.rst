@@ -57,6 +57,21 @@ Design
        holds at most two cells, and the spares left cover at most eight stored cells. A
        ninth uncovered cell therefore means that no cover exists. ``store_limit_boundary``
        and ``store_limit_random`` compare the verdicts at the limit with the model.
+   * - Stream record discarded by a log clear
+     - ``CLEAR_LOG`` and soft reset discard the record waiting on ``rec_data``, so
+       ``rec_valid`` falls without a transfer (see Reading the log in the specification). A
+       receiver that holds to the rule that valid stays high until ready must be cleared
+       with the block. The record was asked to be discarded, so no count covers it.
+   * - ``ABORTED`` on a completed command
+     - An abort performed in the cycle a command ends, or too late to stop its last step,
+       still makes the command post ``ABORTED`` while its results are complete (for
+       example a ``FUSE_LOAD`` with ``FUSE_STATUS[0]`` set). Software must read the
+       results, not only the completion code, after an abort.
+   * - eFuse acknowledge must be a pulse
+     - An abort or the 256-cycle time-out withdraws ``fuse_req`` without an acknowledge. An
+       acknowledge still high when the next request starts is taken for that request, so
+       the eFuse array must give ``fuse_ack`` as a one-cycle pulse, as the specification
+       requires.
 
 Checks not yet run or not yet passing
 -------------------------------------
