@@ -1095,6 +1095,11 @@ retest), so its repeat count is that number minus 1. For stable and intermittent
 this is the number of failing retests. Retest costs the compare latency per read, so test
 time is measured with retest off.
 
+When an abort or the watchdog stops a run, the retests not yet issued are dropped. A failing
+read that is still waiting for retests is logged once its group is quiet, classified by
+the rules above over the retests it has received. A bit whose read failed is therefore
+stable when every received retest failed, also when none was received.
+
 Redundancy analysis and verdicts
 --------------------------------
 
