@@ -176,13 +176,18 @@ Known issues with their best figures.
 The flow is the stock OpenROAD flow for ASAP7, driven by `syn/config.mk` and one SDC
 (`syn/constraint.sdc`). The core clock has a 2,350 ps period (425 MHz) and TCK 10,000 ps,
 every port has a minimum and a maximum delay against its own clock, and the two clocks are
-asynchronous. Timing is checked at the slow (WC) and fast (BC) corners. Synthesis uses the
-slang front end and keeps the unit hierarchy, so that ABC maps one unit at a time and the
-statistics give cells and flops per unit. The yosys-slang front end ties the interface
-elements that a module does not drive to x when the hierarchy is kept, so
-`syn/canonicalize.tcl` runs `syn/drop_x_drivers.py` on the elaborated design to remove those
-drivers. Before placement only data pins are timed, because the reset nets have no buffer
-tree yet.
+asynchronous. The port delays count from the clock pin of one register inside the block, so
+after clock-tree synthesis the logic outside is taken to sit behind the same clock tree, at
+each corner. Against an ideal clock edge the 50 ps minimum input delay failed hold by the
+whole insertion delay of the tree (about 250 ps at the slow corner). Timing is checked at
+the slow (WC) and fast (BC) corners. Synthesis uses the slang front end and keeps the unit
+hierarchy, so that ABC maps one unit at a time and the statistics give cells and flops per
+unit. The yosys-slang front end ties the interface elements that a module does not drive to
+x when the hierarchy is kept, so `syn/canonicalize.tcl` runs `syn/drop_x_drivers.py` on the
+elaborated design to remove those drivers. Before placement, `make synth` leaves out every
+path that starts at the reset synchronizer or passes the unit-reset or soft-reset net,
+because those nets reach every reset flop without a buffer tree until placement. The layout
+times them.
 
 ### Layout build
 
