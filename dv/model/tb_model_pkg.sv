@@ -530,6 +530,14 @@ package tb_model_pkg;
     // Collar copy of the last word of each serial memory
     word_t serial_copy[MODEL_MEM_MAX];
 
+    // Observations of each memory in read order, with the number of the compared read that
+    // made them (retest reads are not counted)
+    int compared_reads[MODEL_MEM_MAX];
+    int current_read;
+    longint unsigned order_key[MODEL_MEM_MAX][$];
+    int order_count[MODEL_MEM_MAX][$];
+    int order_read[MODEL_MEM_MAX][$];
+
     function new(int memories);
       num_mem = memories;
       has_bira = 1'b1;
@@ -643,6 +651,9 @@ package tb_model_pkg;
       if (expected.exists(key)) expected[key] += count;
       else expected[key] = count;
       observations += longint'(count);
+      order_key[fields.memory].push_back(key);
+      order_count[fields.memory].push_back(count);
+      order_read[fields.memory].push_back(current_read);
       memory_observations[fields.memory] += longint'(count);
       failed[fields.memory] = 1'b1;
 
@@ -673,6 +684,8 @@ package tb_model_pkg;
       int serial_bit;
       memory = fields.memory;
 
+      current_read = compared_reads[memory];
+      compared_reads[memory]++;
       mismatch = compare_word(memory, first_data, expected_word);
       if (mismatch == '0) return;
 
@@ -1030,6 +1043,10 @@ package tb_model_pkg;
         cell_column[m].delete();
         cell_read[m].delete();
         memory_observations[m] = 0;
+        compared_reads[m] = 0;
+        order_key[m].delete();
+        order_count[m].delete();
+        order_read[m].delete();
         if (!(lane_enable[m] && group_mask[lane_group[m]])) continue;
         tested[m] = 1'b1;
         failed[m] = 1'b0;
