@@ -21,6 +21,7 @@ int unsigned bad_command_worst = 0;
 `include "tb_repair_tests.svh"
 `include "tb_cover2_tests.svh"
 `include "tb_model2_tests.svh"
+`include "tb_logacc_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
@@ -475,6 +476,7 @@ initial begin : run_unknown
   known = directed_test(test_name) || model_test(test_name) || cover_test(test_name);
   known = known || gap_test(test_name) || control_test(test_name) || repair_test(test_name);
   known = known || slot_log_test(test_name) || model2_test(test_name);
+  known = known || logacc_test(test_name);
   if (!known) begin
     check(1'b0, $sformatf("unknown test %s", test_name));
     dispatch_done = 1'b1;
