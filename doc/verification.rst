@@ -54,6 +54,54 @@ run a single test with ``python3 dv/run/run_tests.py --config mixed --filter NAM
 that fails because of an open issue stays in the list and is named with its reason in
 ``dv/tests/known_failures.txt``.
 
+Fail-log accuracy
+~~~~~~~~~~~~~~~~~
+
+The ``logacc_`` tests read the fail log under stress and compare every record, with all its
+fields and its repeat count, with the model. Each record is taken off the prediction as it
+arrives on the stream or from a pop, and a record that the model does not predict, or that
+carries more observations than are left for its key, is printed at once with its fields.
+After the run, every predicted observation must be found once in the records or, where
+records were dropped, the logged observations plus ``DROP_COUNT`` must equal the predicted
+ones, and no key may hold more than its prediction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``logacc_lanes_stall``
+     - Every memory of ``mixed``, stuck cells at shared addresses so that the lanes of a
+       group fail at the same step, random stuck, transition, deceptive read-destructive
+       and intermittent cells. March C- and DiagRSMarch with retest 0 to 3, the hold policy
+       and a stream that stalls, runs at random or is ready for random spans. Exact match,
+       nothing dropped.
+   * - ``logacc_mixed_pops``
+     - The same faults. During the run, stream phases with ``CTRL[0]`` set (and a
+       ``LOG_POP`` that must leave the holding register unchanged) alternate with
+       register-window phases in which APB and TAP pop side by side, with TAP resets
+       between TAP pops. The record left on a stalled stream is taken after ``CTRL[0]`` is
+       cleared. Exact match, nothing dropped.
+   * - ``logacc_overflow_cycles``
+     - A stuck column and random cells under a microcode of one write element and five
+       read elements. The stream is stalled until ``DROP_COUNT`` grows, then released
+       until the log is empty, at least twice in one run, with the drop policy and with
+       the hold policy and a short ``HOLD_TIMEOUT``. Balance of observations, no key above
+       its prediction, ``DROP_COUNT`` never falls, and the overflow flags are set.
+   * - ``logacc_repeat_merge``
+     - Stuck, deceptive read-destructive and intermittent cells read by double and single
+       reads with retest 3 to 7, on parallel and serial memories, run again and again with
+       the log left unread. After every run ``DROP_COUNT`` equals the observations past a
+       full repeat count and ``LOG_COUNT`` the number of keys. At the end every key is in
+       exactly one record with its count, capped at 256.
+   * - ``logacc_abort_prefix``
+     - The faults of ``logacc_lanes_stall`` with the stream stalled at random, aborted at
+       a random cycle. The records of each memory must equal the model's observations of
+       the reads that the memory was given before the abort, counted at its SRAM port.
+       Retest is off, because the specification does not say what a stop does to retests
+       not yet sent.
+
 What was run
 ------------
 
