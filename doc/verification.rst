@@ -82,7 +82,9 @@ ones, and no key may hold more than its prediction.
        ``LOG_POP`` that must leave the holding register unchanged) alternate with
        register-window phases in which APB and TAP pop side by side, with TAP resets
        between TAP pops. The record left on a stalled stream is taken after ``CTRL[0]`` is
-       cleared. Exact match, nothing dropped.
+       cleared. Two runs with the hold policy must match exactly with nothing dropped. A
+       third run with the drop policy and longer stalls must balance, with no key above its
+       prediction.
    * - ``logacc_overflow_cycles``
      - A stuck column and random cells under a microcode of one write element and five
        read elements. The stream is stalled until ``DROP_COUNT`` grows, then released

@@ -370,11 +370,12 @@ task automatic test_logacc_mixed_pops();
   reg_write(REG_HOLD_TIMEOUT, 32'hFFFF);
   for (int m = 0; m < NUM_MEM; m++) memories.push_back(m);
   logacc_faults(memories, 4, 1'b1);
-  for (int round = 0; round < 2; round++) begin
+  for (int round = 0; round < 3; round++) begin
     completion_t entry;
     logic [31:0] value;
     longint unsigned limit;
     string tag;
+    bit hold;
     int retest;
     int phases;
     int apb_pops;
@@ -382,7 +383,8 @@ task automatic test_logacc_mixed_pops();
     int tap_resets;
     int ignored;
     int missing;
-    tag = $sformatf("mixed_pops round %0d", round);
+    hold = round < 2;
+    tag = $sformatf("mixed_pops round %0d %s", round, hold ? "hold" : "drop");
     retest = $urandom_range(0, 2);
     model_clear_log();
     sink.clear();
@@ -399,7 +401,7 @@ task automatic test_logacc_mixed_pops();
     logacc_arm();
     reg_write(REG_CTRL, 32'h1);
     sink.set_random(30, $urandom);
-    submit_ok(run_word(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, retest, 1'b1));
+    submit_ok(run_word(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, retest, hold));
     limit = cycle + logacc_bound(model_enabled_groups(), retest);
     wait_cycles(4);
 
@@ -422,7 +424,7 @@ task automatic test_logacc_mixed_pops();
       if (pick < 35) sink.set_stalled();
       else if (pick < 85) sink.set_random($urandom_range(10, 80), $urandom);
       else sink.set_ready();
-      span = $urandom_range(30, 600);
+      span = $urandom_range(30, hold ? 600 : 4000);
       if ($urandom_range(1)) begin
         logacc_ignored_pop();
         ignored++;
@@ -464,15 +466,15 @@ task automatic test_logacc_mixed_pops();
 
     // Take the record left on the stream, then the rest of the log
     logacc_drain_all(tag);
-    logacc_live = 1'b0;
-    missing = logacc_report_missing(tag);
+    logacc_live   = 1'b0;
     model_records = sink.records;
     foreach (logacc_popped[i]) model_records.push_back(logacc_popped[i]);
     reg_read(REG_DROP_COUNT, value);
     model_dropped = 64'(value);
+    missing = model_dropped == 0 ? logacc_report_missing(tag) : 0;
     for (int m = 0; m < NUM_MEM; m++) model_verdicts[m] = int'(mem_verdict[m]);
     note($sformatf(
-         "%s: %0d phases, %0d streamed, %0d APB pops and %0d TAP pops during the run, %0d TAP resets, %0d popped in all, %0d ignored pops, %0d misses on arrival, %0d keys never logged",
+         "%s: %0d phases, %0d streamed, %0d APB pops and %0d TAP pops during the run, %0d TAP resets, %0d popped in all, %0d ignored pops, %0d dropped, %0d misses on arrival, %0d keys never logged",
          tag,
          phases,
          sink.records.size(),
@@ -481,11 +483,15 @@ task automatic test_logacc_mixed_pops();
          tap_resets,
          logacc_popped.size(),
          ignored,
+         model_dropped,
          logacc_misses,
          missing
          ));
     model_check(tag);
-    check(model_dropped == 0, $sformatf("%s: %0d observations dropped", tag, model_dropped));
+    check(logacc_misses == 0, $sformatf("%s: %0d misses on arrival", tag, logacc_misses));
+    if (hold) begin
+      check(model_dropped == 0, $sformatf("%s: %0d observations dropped", tag, model_dropped));
+    end
     check(phases > 1, $sformatf("%s: the run ended within the first phase", tag));
     check(sink.protocol_errors == 0, $sformatf(
           "%s: %0d stream protocol errors", tag, sink.protocol_errors));
