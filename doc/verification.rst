@@ -83,8 +83,8 @@ ones, and no key may hold more than its prediction.
        register-window phases in which APB and TAP pop side by side, with TAP resets
        between TAP pops. The record left on a stalled stream is taken after ``CTRL[0]`` is
        cleared. Two runs with the hold policy must match exactly with nothing dropped. A
-       third run with the drop policy and longer stalls must balance, with no key above its
-       prediction.
+       third run with the drop policy and long stalls must overflow and balance, with no
+       key above its prediction.
    * - ``logacc_overflow_cycles``
      - A stuck column and random cells under a microcode of one write element and five
        read elements. The stream is stalled until ``DROP_COUNT`` grows, then released

@@ -421,15 +421,23 @@ task automatic test_logacc_mixed_pops();
       // Stream phase, sometimes with a stalled sink that keeps its record into the next phase
       reg_write(REG_CTRL, 32'h1);
       pick = $urandom_range(99);
-      if (pick < 35) sink.set_stalled();
+      if (pick < (hold ? 35 : 70)) sink.set_stalled();
       else if (pick < 85) sink.set_random($urandom_range(10, 80), $urandom);
       else sink.set_ready();
-      span = $urandom_range(30, hold ? 600 : 4000);
+      span = hold ? $urandom_range(30, 600) : $urandom_range(1000, 6000);
       if ($urandom_range(1)) begin
         logacc_ignored_pop();
         ignored++;
       end
       wait_cycles(span);
+
+      // Keep the first stall of the drop run until the log overflows
+      if (!hold && phases == 1) begin
+        longint unsigned give_up;
+        sink.set_stalled();
+        give_up = cycle + 60000;
+        do reg_read(REG_DROP_COUNT, value); while (value == 0 && busy && cycle < give_up);
+      end
 
       // Register-window phase, APB and TAP popping side by side
       reg_write(REG_CTRL, 32'h0);
@@ -491,6 +499,8 @@ task automatic test_logacc_mixed_pops();
     check(logacc_misses == 0, $sformatf("%s: %0d misses on arrival", tag, logacc_misses));
     if (hold) begin
       check(model_dropped == 0, $sformatf("%s: %0d observations dropped", tag, model_dropped));
+    end else begin
+      check(model_dropped > 0, $sformatf("%s: the log never overflowed", tag));
     end
     check(phases > 1, $sformatf("%s: the run ended within the first phase", tag));
     check(sink.protocol_errors == 0, $sformatf(
