@@ -148,12 +148,16 @@ Checks not yet run or not yet passing
        and 3,443. That is far past the planned 110,000 flops and 400,000 cells, mostly in
        the comparator lanes (4,926 flops for a 144-bit lane) and the collars. OpenSTA at
        the slow corner, data pins only and before placement, gives -3,359.9 ps worst setup
-       slack (total -126,952,904 ps). Every listed worst path starts at the core reset
-       synchronizer and ends at a scheduler lane register, because the synchronous reset
-       reaches the data pins of every reset flop through one unbuffered net. A registered
-       reset copy per unit, or a buffer tree before timing, is needed before the logic
-       paths behind it can be seen. Neither was done, so the logic paths of the whole
-       block at full size are not timed. The second run, on the current RTL, was stopped in its elaboration to leave the
+       slack (total -126,952,904 ps) with every listed worst path on the synchronous reset
+       net from the core reset synchronizer, which reaches the data pins of every reset flop
+       unbuffered before placement. The timing script of ``make synth`` was meant to leave
+       the reset paths to the layout, but its false path named the synchronizer nets only,
+       not the combined unit reset. With that fixed (every path from the synchronizer or
+       through the soft-reset and unit-reset nets is left to the layout), the same netlist
+       times at +74.4 ps worst setup slack and 0 ps total negative slack, the worst path
+       running from the scanned memory index to the CRC word in the eFuse image builder,
+       the path that its register stage has since cut. That figure is before placement, with
+       no wire load and no reset tree. The second run, on the current RTL, was stopped in its elaboration to leave the
        machine to the CI run, so the image builder change is measured only alone: the
        merged eFuse image builder failed at 64 memories (-18.4 ps between registers, where
        the scanned memory select fed three chained CRC-32 steps), and after its register
