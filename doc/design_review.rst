@@ -89,7 +89,8 @@ First review
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
        a reduced build, part by part because the reduced build is still 78,867 cells
        (``make synth-pnr``).
-     - not yet covered. ``make pnr`` has not routed a part yet (see Known issues)
+     - not yet covered. ``make pnr`` routes ``rl_bira``, ``rl_access`` and ``rl_repair``
+       clean, the other parts not yet (see Known issues)
    * - F12
      - Conservation was stated in events while one event makes many records.
      - medium

@@ -49,7 +49,8 @@ Design
        netlist and lays each out from the same config and SDC: the memory side (the top
        level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),
        ``rl_ora``, ``rl_bira``, ``rl_access`` and ``rl_repair``. Paths between parts are not
-       timed, and every part port carries the full port budget of the SDC.
+       timed. Every part port carries the full port budget of the SDC, counted from a
+       register clock pin inside the part.
    * - The model has no eight-cell store limit
      - The reference model searches every spare assignment over all failing cells and has no
        store limit. This gives the verdict of the redundancy analysis by reasoning, not by a
@@ -83,25 +84,28 @@ Checks not yet run or not yet passing
    * - Check
      - State
    * - ``make pnr``
-     - Fails. No part has been routed, so there are no routed, DRC or fast-corner figures.
-       The memory-side part (13,906 cells and 3 macros) was tried twice. The first attempt
-       stopped at pin placement (3,971 pins, 3,748 positions at 30% utilization). The second,
-       at 20% utilization, stopped in clock-tree synthesis: 879 endpoints missed hold at the
-       slow corner, the worst by 256.7 ps (``rst_n`` to the reset synchronizer), and the hold
-       repair reached its buffer limit after 2,848 buffers with 103.7 ps still missing. The
-       cause is the 50 ps minimum input delay of every part port against the clock latency
-       inside the part, and the 50 ps hold time of the macro inputs. ``rl_ora`` and
-       ``rl_bira`` were placed, clock-tree synthesized with hold repaired at the slow corner
-       (1,780 and 1,169 hold buffers) and globally routed, with +795.1 ps and +399.2 ps worst
-       setup slack at the slow corner after global routing. Their detailed routing had run
-       for 10 and 20 minutes without finishing when this record was written, 80 minutes after
-       the parts started, on a machine shared with other builds, and the run was stopped
-       there. ``rl_access`` and ``rl_repair`` were queued behind them and not started. These
-       layout figures come from the RTL before the eFuse image builder gained its register
-       stage. Both netlist checks pass on the netlist of the current RTL (78,867 cells): the
-       reset check from X in Icarus, and the March C- test with injected faults, in which
-       March C- gives 10 records for 10 observations and DiagRSMarch 96 for 96, with no
-       difference from the model.
+     - Fails after three attempts, so the version stays below 1.0. In the third attempt the
+       port delays count from a register clock pin inside each part (see Synthesis and
+       layout in the README), on the RTL before the TAP shift counter (six flops in
+       ``rl_access``). ``rl_bira`` (15,465 cells), ``rl_access`` (11,955 cells) and
+       ``rl_repair`` (9,413 cells) are routed with no unrouted net, no router DRC violation
+       and positive setup and hold slack at both corners (figures in the README). ``rl_ora``
+       (27,006 cells) was placed, clock-tree synthesized (7 hold buffers) and globally
+       routed with +415.8 ps worst setup slack and +6.0 ps worst hold slack at the slow
+       corner, and its detailed routing was ended by the out-of-memory killer while the
+       machine also ran the CI checks. The memory side (13,913 cells and 3 macros) now
+       passes clock-tree synthesis with 64 hold buffers, where 2,848 were not enough before,
+       and after global routing it had +859.9 ps worst setup slack and -7.9 ps worst hold
+       slack at the fast corner, from a scheduler request register to a part output. The SDC
+       took the clock pin of the 256 x 32 macro as the reference of that part's port
+       budgets, and the clock tree reaches it 22 ps after the flops. Its detailed routing
+       was ended once by the out-of-memory killer, resumed, and stopped at 80% of its first
+       iteration (1,736 violations) to leave the machine to the CI run. The next steps are a
+       flop clock pin as the reference, and one or two parts at a time, because each
+       detailed routing needs 4 to 6 GB. Both netlist checks pass on the netlist of this run
+       (78,867 cells): the reset check from X in Icarus, and the March C- test with injected
+       faults (March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference
+       from the model).
    * - Flop models of the netlist March C- test
      - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
        assignments, and in a large netlist a flop can take the new value of the flop before
@@ -157,8 +161,9 @@ Checks not yet run or not yet passing
        times at +74.4 ps worst setup slack and 0 ps total negative slack, the worst path
        running from the scanned memory index to the CRC word in the eFuse image builder,
        the path that its register stage has since cut. That figure is before placement, with
-       no wire load and no reset tree. The second run, on the current RTL, was stopped in its elaboration to leave the
-       machine to the CI run, so the image builder change is measured only alone: the
+       no wire load and no reset tree. Two later runs on newer RTL were stopped before their
+       netlist to leave the machine to the CI runs and the layout (the second after about 100
+       minutes, in memory mapping), so the image builder change is measured only alone: the
        merged eFuse image builder failed at 64 memories (-18.4 ps between registers, where
        the scanned memory select fed three chained CRC-32 steps), and after its register
        stage ``rl_repair`` inside ``rl_top`` at full size, with the other units left empty,

@@ -6,9 +6,9 @@ of memories in lockstep, with double reads for deceptive read-destructive faults
 failing cell in a deduplicating fail log, analyses redundancy over two spare rows and two spare
 columns per memory, and applies soft repairs from an eFuse image and from its own analysis.
 
-Version 0.9. Release 1.0 waits for a routed layout and a passing March C- test of the
-synthesized netlist (`make pnr`), which are listed with the other open items under Known
-issues.
+Version 0.9. Release 1.0 waits for a layout of every part with every net routed, no router
+DRC violation and no negative slack (`make pnr`). Three of the five layout parts pass, and
+the other two are listed with the other open items under Known issues.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -165,9 +165,9 @@ Known issues with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes | 4,910 s with the targets side by side on a loaded machine (see Check times). Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (first run, RTL before the eFuse image register stage); worst setup slack -3,359.9 ps at the slow corner before placement, on the unbuffered synchronous reset from the reset synchronizer to the scheduler lanes (see Known issues) | `make synth` |
+| full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (RTL before the eFuse image register stage); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
-| layout | routed, no DRC, no negative slack at WC and BC | no part routed. Best figures: `rl_ora` and `rl_bira` globally routed with +795.1 ps and +399.2 ps worst setup slack at WC and hold repaired at WC; the memory side stopped at pin placement, then on hold at its ports (see Known issues) | `make pnr` |
+| layout | routed, no DRC, no negative slack at WC and BC | `rl_access`: 11,955 cells, every net routed, DRC 0, WC setup +636.4 ps and hold +70.3 ps, BC setup +1,341.9 ps and hold +7.6 ps. `rl_repair`: 9,413 cells, every net routed, DRC 0, WC setup +145.4 ps and hold +70.2 ps, BC setup +1,109.7 ps and hold +6.9 ps. `rl_bira`: 15,465 cells, every net routed, DRC 0, WC setup +429.7 ps and hold +68.3 ps, BC setup +1,306.2 ps and hold +5.8 ps. `rl_ora` and the memory side not routed (see Known issues) | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
@@ -221,7 +221,12 @@ prints one line per part and a total: routed or not, router DRC count, worst set
 slack per corner, cell count and area. It fails on a missing report, a figure it cannot
 parse, an unrouted net, a DRC violation or a negative slack.
 
-No part has been routed yet (see Known issues for the figures reached).
+In the last `make pnr` run, with all five parts at once on four cores each,
+`rl_bira`, `rl_access` and `rl_repair` passed (figures under Measured results) and took 152,
+117 and 112 minutes. The detailed routing of `rl_ora` and of the memory side was ended by
+the out-of-memory killer, because the machine also ran the CI checks, so `make pnr` failed
+(see Known issues for the figures reached). A detailed routing needs 4 to 6 GB, so keep
+`RL_PNR_JOBS` at two or three on a machine of 24 GB.
 
 ### Netlist checks
 
