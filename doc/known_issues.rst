@@ -133,11 +133,12 @@ Checks not yet run or not yet passing
      - The aim of 30 minutes is not met after two attempts (compile groups and lighter C++
        optimization, then one pool of job slots with the targets side by side). The best
        whole figure is 3,773 s, from a ``.ci/run`` that ran its targets one at a time. The
-       latest ``.ci/run``, with the targets side by side, passed in 4,910 s on a machine that
-       was also running a full-size synthesis, a layout and other builds. Most of the time
-       is the C++ compile of the testbench builds (the two 64-memory builds took 2,694 s and
-       2,803 s in that run) and the mutant builds (``make mutants`` 4,356 s). The C++ of the
-       ``many`` and ``default`` builds is the part left to cut.
+       latest ``.ci/run``, with the targets side by side, passed in 6,940 s while three
+       layout parts ran on the same machine (4,910 s in the run before, under lighter
+       load). Most of the time is the C++ compile of the testbench builds (the two
+       64-memory builds took 5,152 s and 5,165 s in the latest run) and the mutant builds
+       (``make mutants`` 6,331 s). The C++ of the ``many`` and ``default`` builds is the
+       part left to cut.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence

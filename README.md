@@ -136,12 +136,13 @@ has passed on the clean build.
 
 ### Check times
 
-One whole `.ci/run` of the merged tree passed in 4,910 s on a machine that was also running a
-full-size synthesis, a layout and other builds at the same time (load 12 to 20 on 8 cores).
-The times of its targets, run as the three chains above, were lint 174 s, elab 896 s, test
-4,908 s, coverage 2 s (it reuses the test run), formal 360 s and mutants 4,356 s. The C++
-compiles of the testbench builds take most of it: the two 64-memory builds took 2,694 s and
-2,803 s each in that run. The aim of 30 minutes is not met (see Known issues).
+One whole `.ci/run` of the merged tree passed in 6,940 s on a machine that was also running
+three layout parts for most of that time, each with four threads and 4 to 6 GB. The times of
+its targets, run as the three chains above, were lint 1,030 s, elab 2,198 s, test 6,937 s,
+coverage 3 s (it reuses the test run), formal 426 s and mutants 6,331 s. The C++ compiles
+of the testbench builds take most of it: the two 64-memory builds took 5,152 s and 5,165 s
+each in that run. The previous run, with less other load, took 4,910 s. The aim of 30
+minutes is not met (see Known issues).
 
 ## Measured results
 
@@ -151,7 +152,7 @@ Known issues with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 118 of 118 | `make test` |
+| test suite | every test passes | 153 of 153 | `make test` |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
@@ -164,7 +165,7 @@ Known issues with their best figures.
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | 30 minutes | 4,910 s with the targets side by side on a loaded machine (see Check times). Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | 30 minutes | 6,940 s with the targets side by side while three layout parts ran (see Check times), 4,910 s in the run before. Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (RTL before the eFuse image register stage); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
 | layout | routed, no DRC, no negative slack at WC and BC | `rl_access`: 11,955 cells, every net routed, DRC 0, WC setup +636.4 ps and hold +70.3 ps, BC setup +1,341.9 ps and hold +7.6 ps. `rl_repair`: 9,413 cells, every net routed, DRC 0, WC setup +145.4 ps and hold +70.2 ps, BC setup +1,109.7 ps and hold +6.9 ps. `rl_bira`: 15,465 cells, every net routed, DRC 0, WC setup +429.7 ps and hold +68.3 ps, BC setup +1,306.2 ps and hold +5.8 ps. `rl_ora` and the memory side not routed (see Known issues) | `make pnr` |
