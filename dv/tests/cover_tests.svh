@@ -1,14 +1,5 @@
 // Tests written for coverage holes
 
-function automatic bit cover_test(input string name);
-  case (name)
-    "ucode_either_orders": return 1'b1;
-    "apply_status": return 1'b1;
-    "reset_mid_command": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // Either order with every scheme, next to up and down complement elements
 task automatic test_ucode_either_orders();
   model_element_t elements[$];
@@ -167,6 +158,7 @@ endtask
 initial begin : run_ucode_either_orders
   wait (dispatch_ready);
   if (test_name == "ucode_either_orders") begin
+    dispatch_count++;
     test_ucode_either_orders();
     dispatch_done = 1'b1;
   end
@@ -175,6 +167,7 @@ end
 initial begin : run_apply_status
   wait (dispatch_ready);
   if (test_name == "apply_status") begin
+    dispatch_count++;
     test_apply_status();
     dispatch_done = 1'b1;
   end
@@ -183,6 +176,7 @@ end
 initial begin : run_reset_mid_command
   wait (dispatch_ready);
   if (test_name == "reset_mid_command") begin
+    dispatch_count++;
     test_reset_mid_command();
     dispatch_done = 1'b1;
   end

@@ -822,27 +822,3 @@ task automatic test_model_serial_march();
 endtask
 
 `include "model_campaigns.svh"
-
-task automatic run_model_test(input string name, input int unsigned seed, output bit found);
-  found = 1'b1;
-  case (name)
-    "march_c_clean": test_model_march_c_clean();
-    "march_faults": test_model_march_faults();
-    "ucode_orders": test_model_ucode_orders();
-    "test_time": test_model_test_time();
-    "f1_readout_timing": test_model_f1_readout_timing();
-    "f2_wordline_hold": test_model_f2_wordline_hold();
-    "f3_depth_mix": test_model_f3_mix(1'b1);
-    "f3_mux_mix": test_model_f3_mix(1'b0);
-    "f5_background_pattern": test_model_f5_background_pattern();
-    "f6_merge_pop_race": test_model_f6_merge_pop_race();
-    "f12_stuck_column_overflow": test_model_f12_stuck_column_overflow();
-    "dr_last_down": test_model_dr_last_down();
-    "retest_only": test_model_retest_only();
-    "s5_intra_word": test_model_s5_intra_word();
-    "serial_march": test_model_serial_march();
-    "diagnosis_campaign": test_model_diagnosis_campaign();
-    "repair_campaign": test_model_repair_campaign();
-    default: found = 1'b0;
-  endcase
-endtask

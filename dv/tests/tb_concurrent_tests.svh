@@ -5,32 +5,6 @@ localparam logic [31:0] MEET_BAD_OPCODE = 32'h0000_000F;
 localparam int MEET_ROUNDS = 13;
 localparam logic [2:0] MEET_NOT_TESTED = 3'd0;
 
-function automatic bit meet_test(input string name);
-  case (name)
-    "meet_register_write": return 1'b1;
-    "meet_error_clear": return 1'b1;
-    "meet_command_queue": return 1'b1;
-    "meet_abort_power_on": return 1'b1;
-    "meet_abort_chain": return 1'b1;
-    "meet_tap_reset_access": return 1'b1;
-    "meet_stream_pops": return 1'b1;
-    "meet_ucode_run": return 1'b1;
-    "meet_abort_end": return 1'b1;
-    "meet_abort_tap_reset": return 1'b1;
-    "meet_watchdog_end": return 1'b1;
-    "meet_completion_clear": return 1'b1;
-    "meet_stream_switch": return 1'b1;
-    "meet_abort_reads": return 1'b1;
-    "meet_power_on_command": return 1'b1;
-    "meet_clear_queued": return 1'b1;
-    "meet_abort_hold": return 1'b1;
-    "meet_watchdog_abort": return 1'b1;
-    "tap_partial_shift": return 1'b1;
-    "meet_abort_command": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // irq edges, APB setup phases and repair chain starts
 longint unsigned meet_rise_cycle = 0;
 longint unsigned meet_fall_cycle = 0;
@@ -2403,6 +2377,7 @@ endtask
 initial begin : run_meet_register_write
   wait (dispatch_ready);
   if (test_name == "meet_register_write") begin
+    dispatch_count++;
     test_meet_register_write();
     dispatch_done = 1'b1;
   end
@@ -2411,6 +2386,7 @@ end
 initial begin : run_meet_error_clear
   wait (dispatch_ready);
   if (test_name == "meet_error_clear") begin
+    dispatch_count++;
     test_meet_error_clear();
     dispatch_done = 1'b1;
   end
@@ -2419,6 +2395,7 @@ end
 initial begin : run_meet_command_queue
   wait (dispatch_ready);
   if (test_name == "meet_command_queue") begin
+    dispatch_count++;
     test_meet_command_queue();
     dispatch_done = 1'b1;
   end
@@ -2427,6 +2404,7 @@ end
 initial begin : run_meet_abort_power_on
   wait (dispatch_ready);
   if (test_name == "meet_abort_power_on") begin
+    dispatch_count++;
     test_meet_abort_power_on();
     dispatch_done = 1'b1;
   end
@@ -2435,6 +2413,7 @@ end
 initial begin : run_meet_abort_chain
   wait (dispatch_ready);
   if (test_name == "meet_abort_chain") begin
+    dispatch_count++;
     test_meet_abort_chain();
     dispatch_done = 1'b1;
   end
@@ -2443,6 +2422,7 @@ end
 initial begin : run_meet_tap_reset_access
   wait (dispatch_ready);
   if (test_name == "meet_tap_reset_access") begin
+    dispatch_count++;
     test_meet_tap_reset_access();
     dispatch_done = 1'b1;
   end
@@ -2451,6 +2431,7 @@ end
 initial begin : run_meet_stream_pops
   wait (dispatch_ready);
   if (test_name == "meet_stream_pops") begin
+    dispatch_count++;
     test_meet_stream_pops();
     dispatch_done = 1'b1;
   end
@@ -2459,6 +2440,7 @@ end
 initial begin : run_meet_ucode_run
   wait (dispatch_ready);
   if (test_name == "meet_ucode_run") begin
+    dispatch_count++;
     test_meet_ucode_run();
     dispatch_done = 1'b1;
   end
@@ -2467,6 +2449,7 @@ end
 initial begin : run_meet_abort_end
   wait (dispatch_ready);
   if (test_name == "meet_abort_end") begin
+    dispatch_count++;
     test_meet_abort_end();
     dispatch_done = 1'b1;
   end
@@ -2475,6 +2458,7 @@ end
 initial begin : run_meet_abort_tap_reset
   wait (dispatch_ready);
   if (test_name == "meet_abort_tap_reset") begin
+    dispatch_count++;
     test_meet_abort_tap_reset();
     dispatch_done = 1'b1;
   end
@@ -2483,6 +2467,7 @@ end
 initial begin : run_meet_watchdog_end
   wait (dispatch_ready);
   if (test_name == "meet_watchdog_end") begin
+    dispatch_count++;
     test_meet_watchdog_end();
     dispatch_done = 1'b1;
   end
@@ -2491,6 +2476,7 @@ end
 initial begin : run_meet_completion_clear
   wait (dispatch_ready);
   if (test_name == "meet_completion_clear") begin
+    dispatch_count++;
     test_meet_completion_clear();
     dispatch_done = 1'b1;
   end
@@ -2499,6 +2485,7 @@ end
 initial begin : run_meet_stream_switch
   wait (dispatch_ready);
   if (test_name == "meet_stream_switch") begin
+    dispatch_count++;
     test_meet_stream_switch();
     dispatch_done = 1'b1;
   end
@@ -2507,6 +2494,7 @@ end
 initial begin : run_meet_abort_reads
   wait (dispatch_ready);
   if (test_name == "meet_abort_reads") begin
+    dispatch_count++;
     test_meet_abort_reads();
     dispatch_done = 1'b1;
   end
@@ -2515,6 +2503,7 @@ end
 initial begin : run_meet_power_on_command
   wait (dispatch_ready);
   if (test_name == "meet_power_on_command") begin
+    dispatch_count++;
     test_meet_power_on_command();
     dispatch_done = 1'b1;
   end
@@ -2523,6 +2512,7 @@ end
 initial begin : run_meet_clear_queued
   wait (dispatch_ready);
   if (test_name == "meet_clear_queued") begin
+    dispatch_count++;
     test_meet_clear_queued();
     dispatch_done = 1'b1;
   end
@@ -2531,6 +2521,7 @@ end
 initial begin : run_meet_abort_hold
   wait (dispatch_ready);
   if (test_name == "meet_abort_hold") begin
+    dispatch_count++;
     test_meet_abort_hold();
     dispatch_done = 1'b1;
   end
@@ -2539,6 +2530,7 @@ end
 initial begin : run_meet_watchdog_abort
   wait (dispatch_ready);
   if (test_name == "meet_watchdog_abort") begin
+    dispatch_count++;
     test_meet_watchdog_abort();
     dispatch_done = 1'b1;
   end
@@ -2547,6 +2539,7 @@ end
 initial begin : run_tap_partial_shift
   wait (dispatch_ready);
   if (test_name == "tap_partial_shift") begin
+    dispatch_count++;
     test_tap_partial_shift();
     dispatch_done = 1'b1;
   end
@@ -2555,6 +2548,7 @@ end
 initial begin : run_meet_abort_command
   wait (dispatch_ready);
   if (test_name == "meet_abort_command") begin
+    dispatch_count++;
     test_meet_abort_command();
     dispatch_done = 1'b1;
   end

@@ -1,14 +1,5 @@
 // Pause steps, power-on merge and TAP accesses lost to a core reset
 
-function automatic bit control_test(input string name);
-  case (name)
-    "pause_step_advance": return 1'b1;
-    "autostart_merge": return 1'b1;
-    "tap_reset_reject": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // A pause among other operations at the end and at the start of a step. The address must
 // still move on after the pause, so a fault-free run passes with the model's time.
 task automatic test_pause_step_advance();
@@ -148,6 +139,7 @@ endtask
 initial begin : run_pause_step_advance
   wait (dispatch_ready);
   if (test_name == "pause_step_advance") begin
+    dispatch_count++;
     test_pause_step_advance();
     dispatch_done = 1'b1;
   end
@@ -156,6 +148,7 @@ end
 initial begin : run_autostart_merge
   wait (dispatch_ready);
   if (test_name == "autostart_merge") begin
+    dispatch_count++;
     test_autostart_merge();
     dispatch_done = 1'b1;
   end
@@ -164,6 +157,7 @@ end
 initial begin : run_tap_reset_reject
   wait (dispatch_ready);
   if (test_name == "tap_reset_reject") begin
+    dispatch_count++;
     test_tap_reset_reject();
     dispatch_done = 1'b1;
   end

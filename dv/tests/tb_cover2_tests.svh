@@ -1,19 +1,5 @@
 // Slot, retest and fail-log corner tests
 
-function automatic bit slot_log_test(input string name);
-  case (name)
-    "admit_budget_eight": return 1'b1;
-    "admit_budget_random": return 1'b1;
-    "retest_intermittent": return 1'b1;
-    "log_repeat_saturate": return 1'b1;
-    "log_hold_release": return 1'b1;
-    "log_hold_timeout": return 1'b1;
-    "log_hold_timeout_stream": return 1'b1;
-    "log_hold_space": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 localparam int REPEAT_FULL = 256;
 
 // Longest stretch between two accesses of one memory
@@ -699,6 +685,7 @@ endtask
 initial begin : run_admit_budget_eight
   wait (dispatch_ready);
   if (test_name == "admit_budget_eight") begin
+    dispatch_count++;
     test_admit_budget_eight();
     dispatch_done = 1'b1;
   end
@@ -707,6 +694,7 @@ end
 initial begin : run_admit_budget_random
   wait (dispatch_ready);
   if (test_name == "admit_budget_random") begin
+    dispatch_count++;
     test_admit_budget_random();
     dispatch_done = 1'b1;
   end
@@ -715,6 +703,7 @@ end
 initial begin : run_retest_intermittent
   wait (dispatch_ready);
   if (test_name == "retest_intermittent") begin
+    dispatch_count++;
     test_retest_intermittent();
     dispatch_done = 1'b1;
   end
@@ -723,6 +712,7 @@ end
 initial begin : run_log_repeat_saturate
   wait (dispatch_ready);
   if (test_name == "log_repeat_saturate") begin
+    dispatch_count++;
     test_log_repeat_saturate();
     dispatch_done = 1'b1;
   end
@@ -731,6 +721,7 @@ end
 initial begin : run_log_hold_release
   wait (dispatch_ready);
   if (test_name == "log_hold_release") begin
+    dispatch_count++;
     test_log_hold_release();
     dispatch_done = 1'b1;
   end
@@ -739,6 +730,7 @@ end
 initial begin : run_log_hold_timeout
   wait (dispatch_ready);
   if (test_name == "log_hold_timeout") begin
+    dispatch_count++;
     test_log_hold_timeout(1'b0);
     dispatch_done = 1'b1;
   end
@@ -747,6 +739,7 @@ end
 initial begin : run_log_hold_timeout_stream
   wait (dispatch_ready);
   if (test_name == "log_hold_timeout_stream") begin
+    dispatch_count++;
     test_log_hold_timeout(1'b1);
     dispatch_done = 1'b1;
   end
@@ -755,6 +748,7 @@ end
 initial begin : run_log_hold_space
   wait (dispatch_ready);
   if (test_name == "log_hold_space") begin
+    dispatch_count++;
     test_log_hold_space();
     dispatch_done = 1'b1;
   end

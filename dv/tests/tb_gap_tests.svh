@@ -111,19 +111,6 @@ always @(posedge clk) begin
   if (gap_watch && sram_spare_col_en[gap_watch_memory][gap_watch_spare]) gap_watch_seen <= 1'b1;
 end
 
-function automatic bit gap_test(input string name);
-  case (name)
-    "tap_reject_time": return 1'b1;
-    "log_pop_same_cycle": return 1'b1;
-    "error_register": return 1'b1;
-    "defect_rerun": return 1'b1;
-    "defect_soft_reset": return 1'b1;
-    "defect_power_on": return 1'b1;
-    "defect_fuse_image": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // ---------------------------------------------------------------------------------------------
 // Bad commands through the TAP
 
@@ -1163,6 +1150,7 @@ endtask
 initial begin : run_tap_reject_time
   wait (dispatch_ready);
   if (test_name == "tap_reject_time") begin
+    dispatch_count++;
     test_tap_reject_time();
     dispatch_done = 1'b1;
   end
@@ -1171,6 +1159,7 @@ end
 initial begin : run_log_pop_same_cycle
   wait (dispatch_ready);
   if (test_name == "log_pop_same_cycle") begin
+    dispatch_count++;
     test_log_pop_same_cycle();
     dispatch_done = 1'b1;
   end
@@ -1179,6 +1168,7 @@ end
 initial begin : run_error_register
   wait (dispatch_ready);
   if (test_name == "error_register") begin
+    dispatch_count++;
     test_error_register();
     dispatch_done = 1'b1;
   end
@@ -1187,6 +1177,7 @@ end
 initial begin : run_defect_rerun
   wait (dispatch_ready);
   if (test_name == "defect_rerun") begin
+    dispatch_count++;
     test_defect_rerun(1'b0);
     dispatch_done = 1'b1;
   end
@@ -1195,6 +1186,7 @@ end
 initial begin : run_defect_soft_reset
   wait (dispatch_ready);
   if (test_name == "defect_soft_reset") begin
+    dispatch_count++;
     test_defect_rerun(1'b1);
     dispatch_done = 1'b1;
   end
@@ -1203,6 +1195,7 @@ end
 initial begin : run_defect_power_on
   wait (dispatch_ready);
   if (test_name == "defect_power_on") begin
+    dispatch_count++;
     test_defect_power_on();
     dispatch_done = 1'b1;
   end
@@ -1211,6 +1204,7 @@ end
 initial begin : run_defect_fuse_image
   wait (dispatch_ready);
   if (test_name == "defect_fuse_image") begin
+    dispatch_count++;
     test_defect_fuse_image();
     dispatch_done = 1'b1;
   end

@@ -1,16 +1,5 @@
 // Fail-log accuracy under stress
 
-function automatic bit logacc_test(input string name);
-  case (name)
-    "logacc_lanes_stall": return 1'b1;
-    "logacc_mixed_pops": return 1'b1;
-    "logacc_overflow_cycles": return 1'b1;
-    "logacc_repeat_merge": return 1'b1;
-    "logacc_abort_prefix": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 localparam int LOGACC_REPEAT_FULL = 256;
 
 // Live accounting of records against the prediction
@@ -978,6 +967,7 @@ endtask
 initial begin : run_logacc_lanes_stall
   wait (dispatch_ready);
   if (test_name == "logacc_lanes_stall") begin
+    dispatch_count++;
     test_logacc_lanes_stall();
     dispatch_done = 1'b1;
   end
@@ -986,6 +976,7 @@ end
 initial begin : run_logacc_mixed_pops
   wait (dispatch_ready);
   if (test_name == "logacc_mixed_pops") begin
+    dispatch_count++;
     test_logacc_mixed_pops();
     dispatch_done = 1'b1;
   end
@@ -994,6 +985,7 @@ end
 initial begin : run_logacc_overflow_cycles
   wait (dispatch_ready);
   if (test_name == "logacc_overflow_cycles") begin
+    dispatch_count++;
     test_logacc_overflow_cycles();
     dispatch_done = 1'b1;
   end
@@ -1002,6 +994,7 @@ end
 initial begin : run_logacc_repeat_merge
   wait (dispatch_ready);
   if (test_name == "logacc_repeat_merge") begin
+    dispatch_count++;
     test_logacc_repeat_merge();
     dispatch_done = 1'b1;
   end
@@ -1010,6 +1003,7 @@ end
 initial begin : run_logacc_abort_prefix
   wait (dispatch_ready);
   if (test_name == "logacc_abort_prefix") begin
+    dispatch_count++;
     test_logacc_abort_prefix();
     dispatch_done = 1'b1;
   end

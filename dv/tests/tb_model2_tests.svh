@@ -1,15 +1,5 @@
 // Store limit of the redundancy analysis and the power-on confirmation run
 
-function automatic bit model2_test(input string name);
-  case (name)
-    "store_limit_boundary": return 1'b1;
-    "store_limit_random": return 1'b1;
-    "poweron_confirm": return 1'b1;
-    "poweron_confirm_wrong": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // One stuck cell given by its row and physical column
 typedef struct {
   int row;
@@ -730,6 +720,7 @@ endtask
 initial begin : run_store_limit_boundary
   wait (dispatch_ready);
   if (test_name == "store_limit_boundary") begin
+    dispatch_count++;
     test_store_limit_boundary();
     dispatch_done = 1'b1;
   end
@@ -738,6 +729,7 @@ end
 initial begin : run_store_limit_random
   wait (dispatch_ready);
   if (test_name == "store_limit_random") begin
+    dispatch_count++;
     test_store_limit_random();
     dispatch_done = 1'b1;
   end
@@ -746,6 +738,7 @@ end
 initial begin : run_poweron_confirm
   wait (dispatch_ready);
   if (test_name == "poweron_confirm") begin
+    dispatch_count++;
     test_poweron_confirm(1'b0);
     dispatch_done = 1'b1;
   end
@@ -754,6 +747,7 @@ end
 initial begin : run_poweron_confirm_wrong
   wait (dispatch_ready);
   if (test_name == "poweron_confirm_wrong") begin
+    dispatch_count++;
     test_poweron_confirm(1'b1);
     dispatch_done = 1'b1;
   end

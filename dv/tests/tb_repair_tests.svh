@@ -7,15 +7,6 @@ always @(posedge clk) begin
   if (repair_busy) repair_busy_cycles <= repair_busy_cycles + 1;
 end
 
-function automatic bit repair_test(input string name);
-  case (name)
-    "repair_busy": return 1'b1;
-    "repair_abort": return 1'b1;
-    "repair_fuse_names": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // Wait for one completion record and check its opcode and status
 task automatic repair_expect(input cmd_opcode_e opcode, input logic [7:0] status,
                              input string what);
@@ -178,6 +169,7 @@ endtask
 initial begin : run_repair_busy
   wait (dispatch_ready);
   if (test_name == "repair_busy") begin
+    dispatch_count++;
     test_repair_busy();
     dispatch_done = 1'b1;
   end
@@ -186,6 +178,7 @@ end
 initial begin : run_repair_abort
   wait (dispatch_ready);
   if (test_name == "repair_abort") begin
+    dispatch_count++;
     test_repair_abort();
     dispatch_done = 1'b1;
   end
@@ -194,6 +187,7 @@ end
 initial begin : run_repair_fuse_names
   wait (dispatch_ready);
   if (test_name == "repair_fuse_names") begin
+    dispatch_count++;
     test_repair_fuse_names();
     dispatch_done = 1'b1;
   end

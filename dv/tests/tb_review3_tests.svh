@@ -1,12 +1,5 @@
 // Token budget with locked lane weights
 
-function automatic bit review3_test(input string name);
-  case (name)
-    "f13_weight_budget": return 1'b1;
-    default: return 1'b0;
-  endcase
-endfunction
-
 // First enabled memory of a group
 function automatic int first_memory_of(input int group);
   for (int m = 0; m < NUM_MEM; m++) begin
@@ -154,6 +147,7 @@ endtask
 initial begin : run_f13_weight_budget
   wait (dispatch_ready);
   if (test_name == "f13_weight_budget") begin
+    dispatch_count++;
     test_f13_weight_budget();
     dispatch_done = 1'b1;
   end
