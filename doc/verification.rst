@@ -31,6 +31,11 @@ top-level test.
 Configurations
 ~~~~~~~~~~~~~~
 
+The top-level tests are tasks in ``dv/tests``, one file for each feature, with the helpers
+that several files use in the ``*_common.svh`` files. Each test file dispatches its own tests
+by the name given with ``+TEST``. You add a test file with one include line in
+``dv/tests/tb_tests.sv``.
+
 Each row of ``dv/tests/test_list.txt`` names a test, a configuration and a seed, and can add
 plusargs. A configuration is one Verilator build. Every top-level configuration uses the
 default ``NUM_SLOT`` (8), ``FIFO_DEPTH`` (64) and ``UCODE_DEPTH`` (32).
@@ -179,13 +184,14 @@ TAP held in reset. ``soft_reset`` covers the soft reset command.
 Meeting points
 ~~~~~~~~~~~~~~
 
-The tests of ``dv/tests/tb_concurrent_tests.svh`` drive two requests at one register, queue or
-log. Where the APB port races the TAP, the test first measures on ``irq`` how many cycles each
-port takes from its start to the register space. It then sweeps the start of the APB transfer
-over the TAP arrival, so that one round of each sweep brings both accesses to the register
-space in the same cycle. The outcome of every round is checked against the order that the
-specification gives. Where the specification leaves the order free, the test checks that
-every request ends exactly once and that the outcome changes only once along the sweep.
+The tests of the ``dv/tests/tb_concurrent_*_tests.svh`` files drive two requests at one
+register, queue or log. Where the APB port races the TAP, the test first measures on ``irq``
+how many cycles each port takes from its start to the register space. It then sweeps the start
+of the APB transfer over the TAP arrival, so that one round of each sweep brings both accesses
+to the register space in the same cycle. The outcome of every round is checked against the
+order that the specification gives. Where the specification leaves the order free, the test
+checks that every request ends exactly once and that the outcome changes only once along the
+sweep.
 
 .. list-table::
    :header-rows: 1

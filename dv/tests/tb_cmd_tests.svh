@@ -1,13 +1,5 @@
 // Command, lock, abort and watchdog tests
 
-localparam logic [31:0] OPS_W0 = 32'(OP_W0);
-
-// Legal one-element program on element 0, other elements as given
-task automatic load_element(input int element, input logic [31:0] ops, input logic [31:0] control);
-  reg_write(REG_UCODE + APB_ADDR_W'(8 * element), ops);
-  reg_write(REG_UCODE + APB_ADDR_W'(8 * element + 4), control);
-endtask
-
 task automatic test_cmd_malformed();
   int group;
   int other;
@@ -512,206 +504,57 @@ task automatic test_watchdog_timeout();
   expect_completion(5000, 2, CMD_RUN, SRC_APB, ST_OK, "run after the timeouts");
 endtask
 
-task automatic test_soft_reset();
-  logic [31:0] value;
-  logic [31:0] verdicts[8];
-  logic [7:0] code;
-  logic [15:0] count;
-  int memory;
-  int repaired;
-  int unsigned group;
-  repair_t repair;
-  completion_t entry;
-  int memories[$];
-  repair_t repairs[$];
-  memory = small_memory();
-  group = int'(MEM_TABLE[memory].group);
-
-  // Fuse repair on another memory of the table
-  repaired = (memory + 1) % NUM_MEM;
-  repair = '0;
-  repair.row0_en = 1'b1;
-  repair.row0 = ADDR_W'((MEM_TABLE[repaired].depth >> MEM_TABLE[repaired].mux_log2) - 1);
-  repair.col1_en = 1'b1;
-  repair.col1 = PHYS_COL_W'(MEM_TABLE[repaired].width - 1);
-  memories.push_back(repaired);
-  repairs.push_back(repair);
-  fuse_program(memories, repairs);
-  submit_ok(command_word(CMD_FUSE_LOAD));
-  submit_ok(command_word(CMD_REPAIR_APPLY));
-  wait_idle(50000);
-  reg_expect(REG_FUSE_STATUS, 32'h1, 32'hFFFF_FFFF, "FUSE_STATUS after a good image");
-  reg_write(REG_REPAIR_SEL, 32'(repaired));
-  reg_expect(REG_REPAIR_LO, repair[31:0], 32'hFFFF_FFFF, "REPAIR_LO after the fuse apply");
-  reg_expect(REG_REPAIR_HI, 32'(repair[REPAIR_W-1:32]), 32'hFFFF_FFFF,
-             "REPAIR_HI after the fuse apply");
-
-  // Configuration, a failing run and an error to keep or clear
-  reg_write(REG_BUDGET, 32'h1F5);
-  reg_write(REG_HOLD_TIMEOUT, 32'h77);
-  reg_write(REG_IRQ_ENABLE, 32'h4);
-  load_element(5, 32'h0000_0021, 32'h11);
-  rdata_flip[memory] = DATA_W'(1) << 2;
-  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
-  wait_idle(march_c_cycles(group));
-  rdata_flip[memory] = '0;
-  reg_read(REG_LOG_COUNT, value);
-  check(value != 0, "no fail record from the stuck bit");
-  expect_reject(32'h0000_000E, ST_BAD_OPCODE, "bad opcode before the soft reset");
-
-  // Soft reset with the three completion records unread
-  submit_ok(command_word(CMD_SOFT_RESET));
-  wait_idle(5000);
-  reg_expect(REG_LOG_COUNT, 32'h0, 32'hFFFF_FFFF, "LOG_COUNT after soft reset");
-  reg_expect(REG_DROP_COUNT, 32'h0, 32'hFFFF_FFFF, "DROP_COUNT after soft reset");
-  reg_expect(REG_STATUS, 32'h20, 32'hFFFF_FFFF, "STATUS after soft reset");
-  reg_expect(REG_FAIL_LO, 32'h0, 32'hFFFF_FFFF, "FAIL_LO after soft reset");
-  reg_expect(REG_FAIL_HI, 32'h0, 32'hFFFF_FFFF, "FAIL_HI after soft reset");
-  reg_expect(REG_FUSE_STATUS, 32'h0, 32'hFFFF_FFFF, "FUSE_STATUS after soft reset");
-  read_verdicts(verdicts);
-  foreach (verdicts[index]) check(verdicts[index] == 0, "verdict left after soft reset");
-  check(mem_verdict == '0 && mem_fail == '0, "verdict or fail outputs left after soft reset");
-
-  // Kept: registers, error, repairs and the completion FIFO
-  reg_expect(REG_BUDGET, 32'h1F5, 32'hFFFF_FFFF, "BUDGET kept");
-  reg_expect(REG_HOLD_TIMEOUT, 32'h77, 32'hFFFF_FFFF, "HOLD_TIMEOUT kept");
-  reg_expect(REG_IRQ_ENABLE, 32'h4, 32'hFFFF_FFFF, "IRQ_ENABLE kept");
-  reg_expect(REG_UCODE + 12'h28, 32'h21, 32'hFFFF_FFFF, "UCODE_OPS[5] kept");
-  reg_expect(REG_UCODE + 12'h2C, 32'h11, 32'hFFFF_FFFF, "UCODE_CTL[5] kept");
-  reg_read(REG_ERROR, value);
-  check(value[7:0] == ST_BAD_OPCODE && value[23:8] == 1, $sformatf("ERROR 0x%08h not kept", value));
-  reg_write(REG_REPAIR_SEL, 32'(repaired));
-  reg_expect(REG_REPAIR_LO, repair[31:0], 32'hFFFF_FFFF, "REPAIR_LO kept");
-  reg_expect(REG_REPAIR_HI, 32'(repair[REPAIR_W-1:32]), 32'hFFFF_FFFF, "REPAIR_HI kept");
-  check(
-      sram_spare_row_en[repaired] == 2'b01 && sram_spare_row[repaired][0] == repair.row0 &&
-            sram_spare_col_en[repaired] == 2'b10 && sram_spare_col[repaired][1] == repair.col1,
-      "spare pins changed by soft reset");
-  expect_completion(100, 0, CMD_FUSE_LOAD, SRC_APB, ST_OK, "FUSE_LOAD");
-  expect_completion(100, 1, CMD_REPAIR_APPLY, SRC_APB, ST_OK, "REPAIR_APPLY");
-  expect_completion(100, 2, CMD_RUN, SRC_APB, ST_OK, "RUN");
-  expect_completion(100, 3, CMD_SOFT_RESET, SRC_APB, ST_OK, "SOFT_RESET");
-
-  // A run queued right behind a soft reset starts from the cleared state
-  rdata_flip[memory] = DATA_W'(1) << 2;
-  submit_ok(command_word(CMD_SOFT_RESET));
-  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
-  wait_idle(march_c_cycles(group));
-  rdata_flip[memory] = '0;
-  expect_completion(100, 4, CMD_SOFT_RESET, SRC_APB, ST_OK, "second SOFT_RESET");
-  expect_completion(100, 5, CMD_RUN, SRC_APB, ST_OK, "RUN after SOFT_RESET");
-  read_verdicts(verdicts);
-  check(verdict_of(verdicts, memory) == (BUILD_HAS_BIRA ? VERDICT_REPAIRABLE : VERDICT_FAIL),
-        $sformatf("verdict %0d after the run behind the soft reset", verdict_of(verdicts, memory)));
-
-  // Soft reset while the stream is stalled with records waiting
-  reg_write(REG_CTRL, 32'h1);
-  sink.set_stalled();
-  sink.enable_checks = 1'b0;
-  rdata_flip[memory] = DATA_W'(1) << 2;
-  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
-  wait_idle(march_c_cycles(group));
-  rdata_flip[memory] = '0;
-  check(rec_valid, "no record waiting on the stalled stream");
-  submit_ok(command_word(CMD_SOFT_RESET));
-  wait_idle(5000);
-  wait_cycles(4);
-  check(!rec_valid, "record still offered after soft reset");
-  sink.clear();
-  sink.set_ready();
-  wait_cycles(100);
-  check(sink.records.size() == 0, $sformatf(
-        "%0d records streamed after soft reset", sink.records.size()));
-  sink.enable_checks = 1'b1;
-  expect_completion(100, 6, CMD_RUN, SRC_APB, ST_OK, "RUN with the stream stalled");
-  expect_completion(100, 7, CMD_SOFT_RESET, SRC_APB, ST_OK, "SOFT_RESET with the stream stalled");
-endtask
-
-// Image words with a fresh CRC, written into the fuse model
-task automatic fuse_write_words(input logic [31:0] words[$]);
-  logic [31:0] crc = 32'hFFFF_FFFF;
-  foreach (words[index]) crc = crc32_word(crc, words[index]);
-  fuse.clear_image(32'h0);
-  foreach (words[index]) fuse.image[index] = words[index];
-  fuse.image[words.size()] = ~crc;
-endtask
-
-task automatic expect_fuse_load(input logic [7:0] status, input string what);
-  completion_t entry;
-  submit_ok(command_word(CMD_FUSE_LOAD));
-  wait_completion(20000, entry);
-  check(entry.status == status, $sformatf(
-        "%s: FUSE_LOAD ended %s, expected %s", what, status_name(entry.status), status_name(status)
-        ));
-  reg_expect(REG_FUSE_STATUS, status == ST_OK, 32'hFFFF_FFFF, what);
-endtask
-
-task automatic test_fuse_load();
-  logic [31:0] words[$];
-  repair_t repair;
-  int unsigned reads;
-  longint unsigned start;
-  int memory = NUM_MEM - 1;
-  int rows;
-  int columns;
-  rows = int'(MEM_TABLE[memory].depth >> MEM_TABLE[memory].mux_log2);
-  columns = int'(MEM_TABLE[memory].width) << MEM_TABLE[memory].mux_log2;
-  repair = '0;
-  repair.row1_en = 1'b1;
-  repair.row1 = ADDR_W'(rows - 1);
-  repair.col0_en = 1'b1;
-  repair.col0 = PHYS_COL_W'(columns - 1);
-
-  // A good image is read up to its CRC and no further
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
-  fuse.image[4] = 32'hDEAD_BEEF;
-  reads = fuse.read_count;
-  expect_fuse_load(ST_OK, "good image");
-  check(fuse.read_count - reads == 4, $sformatf(
-        "good image: %0d words read, expected 4", fuse.read_count - reads));
-
-  // CRC, header and range errors
-  fuse.image[1] ^= 32'h0000_0100;
-  expect_fuse_load(ST_FUSE_CRC, "one bit flipped");
-  fuse_write_words('{{16'hF05F, FUSE_VERSION, 8'd0}});
-  expect_fuse_load(ST_FUSE_HEADER, "wrong magic");
-  fuse_write_words('{{FUSE_MAGIC, 8'h03, 8'd0}});
-  expect_fuse_load(ST_FUSE_HEADER, "wrong version");
-  fuse_write_words('{{FUSE_MAGIC, FUSE_VERSION, 8'(NUM_MEM + 1)}});
-  expect_fuse_load(ST_FUSE_HEADER, "too many entries");
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(NUM_MEM, repair)};
-  if (NUM_MEM < 64) begin
-    fuse_write_words(words);
-    expect_fuse_load(ST_FUSE_RANGE, "memory number past NUM_MEM");
+// Dispatch, one process per test
+initial begin : run_cmd_malformed
+  wait (dispatch_ready);
+  if (test_name == "cmd_malformed") begin
+    dispatch_count++;
+    test_cmd_malformed();
+    dispatch_done = 1'b1;
   end
-  repair.row1 = ADDR_W'(rows);
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
-  expect_fuse_load(ST_FUSE_RANGE, "row past the row count");
-  repair.row1_en = 1'b0;
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
-  expect_fuse_load(ST_OK, "disabled row past the row count");
-  repair.col0 = PHYS_COL_W'(columns);
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
-  expect_fuse_load(ST_FUSE_RANGE, "column past width x mux");
+end
 
-  // A slow acknowledge is waited for, a missing one times out
-  fuse_write_words('{{FUSE_MAGIC, FUSE_VERSION, 8'd0}});
-  fuse.ack_latency = 200;
-  expect_fuse_load(ST_OK, "acknowledge after 200 cycles");
-  fuse.never_ack = 1'b1;
-  submit_ok(command_word(CMD_FUSE_LOAD));
-  start = cycle;
-  wait_idle(5000);
-  note($sformatf("missing acknowledge ended the load after %0d cycles", cycle - start));
-  check(cycle - start <= 256 + 64, $sformatf("missing acknowledge took %0d cycles", cycle - start));
-  fuse.never_ack   = 1'b0;
-  fuse.ack_latency = 2;
-  expect_completion(100, NUM_MEM < 64 ? 10 : 9, CMD_FUSE_LOAD, SRC_APB, ST_FUSE_NO_ACK,
-                    "missing acknowledge");
-  reg_expect(REG_FUSE_STATUS, 32'h0, 32'hFFFF_FFFF, "FUSE_STATUS after a missing acknowledge");
-  check(fuse.protocol_errors == 0, "fuse address changed while a request was pending");
-endtask
+initial begin : run_f4_lock
+  wait (dispatch_ready);
+  if (test_name == "f4_lock") begin
+    dispatch_count++;
+    test_f4_lock();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_f7_status_full
+  wait (dispatch_ready);
+  if (test_name == "f7_status_full") begin
+    dispatch_count++;
+    test_f7_status_full();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_abort_run
+  wait (dispatch_ready);
+  if (test_name == "abort_run") begin
+    dispatch_count++;
+    test_abort_run();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_abort_race
+  wait (dispatch_ready);
+  if (test_name == "abort_race") begin
+    dispatch_count++;
+    test_abort_race();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_watchdog_timeout
+  wait (dispatch_ready);
+  if (test_name == "watchdog_timeout") begin
+    dispatch_count++;
+    test_watchdog_timeout();
+    dispatch_done = 1'b1;
+  end
+end

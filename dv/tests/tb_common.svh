@@ -527,3 +527,254 @@ task automatic fuse_program(input int memories[$], input repair_t repairs[$]);
   fuse.clear_image(32'h0);
   foreach (words[index]) fuse.image[index] = words[index];
 endtask
+
+// Register map
+typedef enum int {
+  ACCESS_RO,
+  ACCESS_RW,
+  ACCESS_WO,
+  ACCESS_W1C
+} access_e;
+
+typedef struct {
+  logic [APB_ADDR_W-1:0] offset;
+  string name;
+  access_e access;
+  logic [31:0] reset_value;
+  logic [31:0] writable;
+  bit locked;
+} register_t;
+
+localparam logic [31:0] ID_RESET = {
+  ID_MAGIC, ID_VERSION, 5'b0, BUILD_HAS_TAP, BUILD_HAS_SERIAL, BUILD_HAS_BIRA
+};
+localparam logic [31:0] BUILD_RESET = {
+  2'b0,
+  6'(DEFAULT_UCODE_DEPTH),
+  1'b0,
+  7'(DEFAULT_FIFO_DEPTH),
+  4'b0,
+  4'(DEFAULT_NUM_SLOT),
+  1'b0,
+  7'(NUM_MEM)
+};
+
+register_t register_map[$];
+
+function automatic logic [31:0] lane_reset(input int index);
+  return {20'b0, 4'(MEM_TABLE[index].weight), 3'b0, 1'b1, 4'(MEM_TABLE[index].group)};
+endfunction
+
+function automatic void add_register(input logic [APB_ADDR_W-1:0] offset, input string name,
+                                     input access_e access, input logic [31:0] reset_value,
+                                     input logic [31:0] writable, input bit locked);
+  register_t entry;
+  entry.offset = offset;
+  entry.name = name;
+  entry.access = access;
+  entry.reset_value = reset_value;
+  entry.writable = writable;
+  entry.locked = locked;
+  register_map.push_back(entry);
+endfunction
+
+// Every mapped register of the built sizes
+function automatic void build_register_map();
+  register_map.delete();
+  add_register(REG_ID, "ID", ACCESS_RO, ID_RESET, 0, 0);
+  add_register(REG_BUILD, "BUILD", ACCESS_RO, BUILD_RESET, 0, 0);
+  add_register(REG_CTRL, "CTRL", ACCESS_RW, 0, 32'h1, 0);
+  add_register(REG_CMD, "CMD", ACCESS_WO, 0, 0, 0);
+  add_register(REG_ABORT, "ABORT", ACCESS_WO, 0, 0, 0);
+  add_register(REG_STATUS, "STATUS", ACCESS_RO, 0, 0, 0);
+  add_register(REG_CSTAT, "CSTAT", ACCESS_RO, 0, 0, 0);
+  add_register(REG_CSTAT_POP, "CSTAT_POP", ACCESS_WO, 0, 0, 0);
+  add_register(REG_ERROR, "ERROR", ACCESS_W1C, 0, 0, 0);
+  add_register(REG_IRQ_STATUS, "IRQ_STATUS", ACCESS_W1C, 0, 0, 0);
+  add_register(REG_IRQ_ENABLE, "IRQ_ENABLE", ACCESS_RW, 0, 32'h7, 0);
+  add_register(REG_BUDGET, "BUDGET", ACCESS_RW, 32'h3FF, 32'h3FF, 1);
+  add_register(REG_WATCHDOG, "WATCHDOG", ACCESS_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1);
+  add_register(REG_HOLD_TIMEOUT, "HOLD_TIMEOUT", ACCESS_RW, 32'h400, 32'hFFFF, 1);
+  add_register(REG_PAUSE, "PAUSE", ACCESS_RW, 32'd16, 32'hFF_FFFF, 1);
+  add_register(REG_PROG_LEN, "PROG_LEN", ACCESS_RW, 32'd1, 32'h3F, 1);
+  add_register(REG_LOG_COUNT, "LOG_COUNT", ACCESS_RO, 0, 0, 0);
+  add_register(REG_DROP_COUNT, "DROP_COUNT", ACCESS_RO, 0, 0, 0);
+  add_register(REG_LOG_POP, "LOG_POP", ACCESS_WO, 0, 0, 0);
+  add_register(REG_LOG_LO, "LOG_LO", ACCESS_RO, 0, 0, 0);
+  add_register(REG_LOG_HI, "LOG_HI", ACCESS_RO, 0, 0, 0);
+  add_register(REG_LOG_VALID, "LOG_VALID", ACCESS_RO, 0, 0, 0);
+  add_register(REG_FAIL_LO, "FAIL_LO", ACCESS_RO, 0, 0, 0);
+  add_register(REG_FAIL_HI, "FAIL_HI", ACCESS_RO, 0, 0, 0);
+  add_register(REG_TESTED_LO, "TESTED_LO", ACCESS_RO, 0, 0, 0);
+  add_register(REG_TESTED_HI, "TESTED_HI", ACCESS_RO, 0, 0, 0);
+  for (int index = 0; index < 8; index++) begin
+    add_register(REG_VERDICT + APB_ADDR_W'(4 * index), $sformatf("VERDICT[%0d]", index), ACCESS_RO,
+                 0, 0, 0);
+  end
+  add_register(REG_REPAIR_SEL, "REPAIR_SEL", ACCESS_RW, 0, 32'h3F, 0);
+  add_register(REG_REPAIR_LO, "REPAIR_LO", ACCESS_RO, 0, 0, 0);
+  add_register(REG_REPAIR_HI, "REPAIR_HI", ACCESS_RO, 0, 0, 0);
+  add_register(REG_FUSE_STATUS, "FUSE_STATUS", ACCESS_RO, 0, 0, 0);
+  add_register(REG_IMAGE_INDEX, "IMAGE_INDEX", ACCESS_RW, 0, 32'hFF, 0);
+  add_register(REG_IMAGE_DATA, "IMAGE_DATA", ACCESS_RO, 0, 0, 0);
+  add_register(REG_IMAGE_LEN, "IMAGE_LEN", ACCESS_RO, 0, 0, 0);
+  add_register(12'h0DC, "SPARE_DEFECT", ACCESS_RO, 0, 0, 0);
+  for (int index = 0; index < NUM_MEM; index++) begin
+    add_register(REG_LANE + APB_ADDR_W'(4 * index), $sformatf("LANE[%0d]", index), ACCESS_RW,
+                 lane_reset(index), 32'hF1F, 1);
+  end
+  for (int index = 0; index < DEFAULT_UCODE_DEPTH; index++) begin
+    add_register(REG_UCODE + APB_ADDR_W'(8 * index), $sformatf("UCODE_OPS[%0d]", index), ACCESS_RW,
+                 0, 32'hFFFF_FFFF, 1);
+    add_register(REG_UCODE + APB_ADDR_W'(8 * index + 4), $sformatf("UCODE_CTL[%0d]", index),
+                 ACCESS_RW, 0, 32'h7FF, 1);
+  end
+endfunction
+
+task automatic check_reset_values(input string when);
+  logic [31:0] value;
+  int unsigned mismatches = 0;
+  foreach (register_map[index]) begin
+    reg_read(register_map[index].offset, value);
+    if (value != register_map[index].reset_value) begin
+      mismatches++;
+      check(1'b0, $sformatf(
+            "%s: %s reads 0x%08h, reset value 0x%08h",
+            when,
+            register_map[index].name,
+            value,
+            register_map[index].reset_value
+            ));
+    end
+  end
+  note($sformatf(
+       "%s: %0d registers read, %0d differ from reset", when, register_map.size(), mismatches));
+endtask
+
+// Outputs that must be idle after reset
+task automatic check_idle_outputs(input string when);
+  check(!busy && !irq && !done, $sformatf("%s: busy %0b irq %0b done %0b", when, busy, irq, done));
+  check(mem_fail == '0 && mem_verdict == '0, $sformatf("%s: mem_fail or mem_verdict set", when));
+  check(!rec_valid && !fuse_req && !repair_busy, $sformatf(
+        "%s: rec_valid %0b fuse_req %0b repair_busy %0b", when, rec_valid, fuse_req, repair_busy));
+  check(sram_spare_row_en == '0 && sram_spare_col_en == '0, $sformatf(
+        "%s: spare enabled after reset", when));
+endtask
+
+// Build fields of the block
+task automatic read_build(output int slots, output int log_depth);
+  logic [31:0] value;
+  reg_read(REG_BUILD, value);
+  slots = int'(value[11:8]);
+  log_depth = int'(value[22:16]);
+endtask
+
+// TAP register access that must succeed
+task automatic tap_write(input logic [APB_ADDR_W-1:0] address, input logic [31:0] data);
+  bit error;
+  bit completed;
+  tap.reg_write(address, data, error, completed);
+  check(completed, $sformatf("TAP write 0x%03h never completed", address));
+  check(!error, $sformatf("TAP write 0x%03h = 0x%08h rejected", address, data));
+endtask
+
+task automatic tap_read(input logic [APB_ADDR_W-1:0] address, output logic [31:0] data);
+  bit error;
+  bit completed;
+  tap.reg_read(address, data, error, completed);
+  check(completed, $sformatf("TAP read 0x%03h never completed", address));
+  check(!error, $sformatf("TAP read 0x%03h rejected", address));
+endtask
+
+localparam logic [31:0] OPS_W0 = 32'(OP_W0);
+
+// Legal one-element program on element 0, other elements as given
+task automatic load_element(input int element, input logic [31:0] ops, input logic [31:0] control);
+  reg_write(REG_UCODE + APB_ADDR_W'(8 * element), ops);
+  reg_write(REG_UCODE + APB_ADDR_W'(8 * element + 4), control);
+endtask
+
+// Image words with a fresh CRC, written into the fuse model
+task automatic fuse_write_words(input logic [31:0] words[$]);
+  logic [31:0] crc = 32'hFFFF_FFFF;
+  foreach (words[index]) crc = crc32_word(crc, words[index]);
+  fuse.clear_image(32'h0);
+  foreach (words[index]) fuse.image[index] = words[index];
+  fuse.image[words.size()] = ~crc;
+endtask
+
+task automatic expect_fuse_load(input logic [7:0] status, input string what);
+  completion_t entry;
+  submit_ok(command_word(CMD_FUSE_LOAD));
+  wait_completion(20000, entry);
+  check(entry.status == status, $sformatf(
+        "%s: FUSE_LOAD ended %s, expected %s", what, status_name(entry.status), status_name(status)
+        ));
+  reg_expect(REG_FUSE_STATUS, status == ST_OK, 32'hFFFF_FFFF, what);
+endtask
+
+// Active repair word of one memory
+task automatic gap_read_repair(input int memory, output repair_t repair);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_write(REG_REPAIR_SEL, 32'(memory));
+  reg_read(REG_REPAIR_LO, low);
+  reg_read(REG_REPAIR_HI, high);
+  repair = REPAIR_W'({high, low});
+endtask
+
+// Spares of a repair word: enables, and the addresses of the enabled ones
+function automatic bit gap_same_spares(input repair_t seen, input repair_t expected);
+  if (seen.row0_en != expected.row0_en || seen.row1_en != expected.row1_en) return 1'b0;
+  if (seen.col0_en != expected.col0_en || seen.col1_en != expected.col1_en) return 1'b0;
+  if (seen.row0_en && seen.row0 != expected.row0) return 1'b0;
+  if (seen.row1_en && seen.row1 != expected.row1) return 1'b0;
+  if (seen.col0_en && seen.col0 != expected.col0) return 1'b0;
+  if (seen.col1_en && seen.col1 != expected.col1) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic bit gap_pins_match(input int memory, input repair_t repair);
+  if (sram_spare_row_en[memory] != {repair.row1_en, repair.row0_en}) return 1'b0;
+  if (sram_spare_col_en[memory] != {repair.col1_en, repair.col0_en}) return 1'b0;
+  if (repair.row0_en && sram_spare_row[memory][0] != repair.row0) return 1'b0;
+  if (repair.row1_en && sram_spare_row[memory][1] != repair.row1) return 1'b0;
+  if (repair.col0_en && sram_spare_col[memory][0] != repair.col0) return 1'b0;
+  if (repair.col1_en && sram_spare_col[memory][1] != repair.col1) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Unmapped register offset
+localparam logic [APB_ADDR_W-1:0] GAP_UNMAPPED = 12'h04C;
+
+// Core-side request of the TAP crossing
+`ifdef RL_NETLIST
+wire gap_tap_request = 1'b0;
+`elsif RL_NO_TAP
+wire gap_tap_request = 1'b0;
+`else
+wire gap_tap_request = dut.u_access.g_tap.u_tap.u_cdc.request;
+`endif
+
+// Cycles of TAP request rises, irq rises and APB setup phases
+longint unsigned gap_request_cycle = 0;
+int unsigned gap_request_rises = 0;
+longint unsigned gap_irq_cycle = 0;
+int unsigned gap_irq_rises = 0;
+longint unsigned gap_setup_cycle = 0;
+bit gap_request_last = 1'b0;
+bit gap_irq_last = 1'b0;
+
+always @(posedge clk) begin
+  if (gap_tap_request && !gap_request_last) begin
+    gap_request_cycle <= cycle;
+    gap_request_rises <= gap_request_rises + 1;
+  end
+  if (irq && !gap_irq_last) begin
+    gap_irq_cycle <= cycle;
+    gap_irq_rises <= gap_irq_rises + 1;
+  end
+  if (psel && !penable) gap_setup_cycle <= cycle;
+  gap_request_last <= gap_tap_request;
+  gap_irq_last <= irq;
+end

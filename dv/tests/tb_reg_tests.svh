@@ -1,144 +1,5 @@
 // Register tests
 
-typedef enum int {
-  ACCESS_RO,
-  ACCESS_RW,
-  ACCESS_WO,
-  ACCESS_W1C
-} access_e;
-
-typedef struct {
-  logic [APB_ADDR_W-1:0] offset;
-  string name;
-  access_e access;
-  logic [31:0] reset_value;
-  logic [31:0] writable;
-  bit locked;
-} register_t;
-
-localparam logic [31:0] ID_RESET = {
-  ID_MAGIC, ID_VERSION, 5'b0, BUILD_HAS_TAP, BUILD_HAS_SERIAL, BUILD_HAS_BIRA
-};
-localparam logic [31:0] BUILD_RESET = {
-  2'b0,
-  6'(DEFAULT_UCODE_DEPTH),
-  1'b0,
-  7'(DEFAULT_FIFO_DEPTH),
-  4'b0,
-  4'(DEFAULT_NUM_SLOT),
-  1'b0,
-  7'(NUM_MEM)
-};
-
-register_t register_map[$];
-
-function automatic logic [31:0] lane_reset(input int index);
-  return {20'b0, 4'(MEM_TABLE[index].weight), 3'b0, 1'b1, 4'(MEM_TABLE[index].group)};
-endfunction
-
-function automatic void add_register(input logic [APB_ADDR_W-1:0] offset, input string name,
-                                     input access_e access, input logic [31:0] reset_value,
-                                     input logic [31:0] writable, input bit locked);
-  register_t entry;
-  entry.offset = offset;
-  entry.name = name;
-  entry.access = access;
-  entry.reset_value = reset_value;
-  entry.writable = writable;
-  entry.locked = locked;
-  register_map.push_back(entry);
-endfunction
-
-// Every mapped register of the built sizes
-function automatic void build_register_map();
-  register_map.delete();
-  add_register(REG_ID, "ID", ACCESS_RO, ID_RESET, 0, 0);
-  add_register(REG_BUILD, "BUILD", ACCESS_RO, BUILD_RESET, 0, 0);
-  add_register(REG_CTRL, "CTRL", ACCESS_RW, 0, 32'h1, 0);
-  add_register(REG_CMD, "CMD", ACCESS_WO, 0, 0, 0);
-  add_register(REG_ABORT, "ABORT", ACCESS_WO, 0, 0, 0);
-  add_register(REG_STATUS, "STATUS", ACCESS_RO, 0, 0, 0);
-  add_register(REG_CSTAT, "CSTAT", ACCESS_RO, 0, 0, 0);
-  add_register(REG_CSTAT_POP, "CSTAT_POP", ACCESS_WO, 0, 0, 0);
-  add_register(REG_ERROR, "ERROR", ACCESS_W1C, 0, 0, 0);
-  add_register(REG_IRQ_STATUS, "IRQ_STATUS", ACCESS_W1C, 0, 0, 0);
-  add_register(REG_IRQ_ENABLE, "IRQ_ENABLE", ACCESS_RW, 0, 32'h7, 0);
-  add_register(REG_BUDGET, "BUDGET", ACCESS_RW, 32'h3FF, 32'h3FF, 1);
-  add_register(REG_WATCHDOG, "WATCHDOG", ACCESS_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1);
-  add_register(REG_HOLD_TIMEOUT, "HOLD_TIMEOUT", ACCESS_RW, 32'h400, 32'hFFFF, 1);
-  add_register(REG_PAUSE, "PAUSE", ACCESS_RW, 32'd16, 32'hFF_FFFF, 1);
-  add_register(REG_PROG_LEN, "PROG_LEN", ACCESS_RW, 32'd1, 32'h3F, 1);
-  add_register(REG_LOG_COUNT, "LOG_COUNT", ACCESS_RO, 0, 0, 0);
-  add_register(REG_DROP_COUNT, "DROP_COUNT", ACCESS_RO, 0, 0, 0);
-  add_register(REG_LOG_POP, "LOG_POP", ACCESS_WO, 0, 0, 0);
-  add_register(REG_LOG_LO, "LOG_LO", ACCESS_RO, 0, 0, 0);
-  add_register(REG_LOG_HI, "LOG_HI", ACCESS_RO, 0, 0, 0);
-  add_register(REG_LOG_VALID, "LOG_VALID", ACCESS_RO, 0, 0, 0);
-  add_register(REG_FAIL_LO, "FAIL_LO", ACCESS_RO, 0, 0, 0);
-  add_register(REG_FAIL_HI, "FAIL_HI", ACCESS_RO, 0, 0, 0);
-  add_register(REG_TESTED_LO, "TESTED_LO", ACCESS_RO, 0, 0, 0);
-  add_register(REG_TESTED_HI, "TESTED_HI", ACCESS_RO, 0, 0, 0);
-  for (int index = 0; index < 8; index++) begin
-    add_register(REG_VERDICT + APB_ADDR_W'(4 * index), $sformatf("VERDICT[%0d]", index), ACCESS_RO,
-                 0, 0, 0);
-  end
-  add_register(REG_REPAIR_SEL, "REPAIR_SEL", ACCESS_RW, 0, 32'h3F, 0);
-  add_register(REG_REPAIR_LO, "REPAIR_LO", ACCESS_RO, 0, 0, 0);
-  add_register(REG_REPAIR_HI, "REPAIR_HI", ACCESS_RO, 0, 0, 0);
-  add_register(REG_FUSE_STATUS, "FUSE_STATUS", ACCESS_RO, 0, 0, 0);
-  add_register(REG_IMAGE_INDEX, "IMAGE_INDEX", ACCESS_RW, 0, 32'hFF, 0);
-  add_register(REG_IMAGE_DATA, "IMAGE_DATA", ACCESS_RO, 0, 0, 0);
-  add_register(REG_IMAGE_LEN, "IMAGE_LEN", ACCESS_RO, 0, 0, 0);
-  add_register(12'h0DC, "SPARE_DEFECT", ACCESS_RO, 0, 0, 0);
-  for (int index = 0; index < NUM_MEM; index++) begin
-    add_register(REG_LANE + APB_ADDR_W'(4 * index), $sformatf("LANE[%0d]", index), ACCESS_RW,
-                 lane_reset(index), 32'hF1F, 1);
-  end
-  for (int index = 0; index < DEFAULT_UCODE_DEPTH; index++) begin
-    add_register(REG_UCODE + APB_ADDR_W'(8 * index), $sformatf("UCODE_OPS[%0d]", index), ACCESS_RW,
-                 0, 32'hFFFF_FFFF, 1);
-    add_register(REG_UCODE + APB_ADDR_W'(8 * index + 4), $sformatf("UCODE_CTL[%0d]", index),
-                 ACCESS_RW, 0, 32'h7FF, 1);
-  end
-endfunction
-
-function automatic bit is_mapped(input logic [APB_ADDR_W-1:0] offset);
-  foreach (register_map[index]) begin
-    if (register_map[index].offset == {offset[APB_ADDR_W-1:2], 2'b00}) return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-task automatic check_reset_values(input string when);
-  logic [31:0] value;
-  int unsigned mismatches = 0;
-  foreach (register_map[index]) begin
-    reg_read(register_map[index].offset, value);
-    if (value != register_map[index].reset_value) begin
-      mismatches++;
-      check(1'b0, $sformatf(
-            "%s: %s reads 0x%08h, reset value 0x%08h",
-            when,
-            register_map[index].name,
-            value,
-            register_map[index].reset_value
-            ));
-    end
-  end
-  note($sformatf(
-       "%s: %0d registers read, %0d differ from reset", when, register_map.size(), mismatches));
-endtask
-
-// Outputs that must be idle after reset
-task automatic check_idle_outputs(input string when);
-  check(!busy && !irq && !done, $sformatf("%s: busy %0b irq %0b done %0b", when, busy, irq, done));
-  check(mem_fail == '0 && mem_verdict == '0, $sformatf("%s: mem_fail or mem_verdict set", when));
-  check(!rec_valid && !fuse_req && !repair_busy, $sformatf(
-        "%s: rec_valid %0b fuse_req %0b repair_busy %0b", when, rec_valid, fuse_req, repair_busy));
-  check(sram_spare_row_en == '0 && sram_spare_col_en == '0, $sformatf(
-        "%s: spare enabled after reset", when));
-endtask
-
 // Write something other than the reset value into every writable register
 task automatic scramble_registers();
   foreach (register_map[index]) begin
@@ -388,6 +249,13 @@ task automatic test_reg_pprot();
   expect_completion(2000, 0, CMD_RUN, SRC_APB, ST_ABORTED, "run after a privileged abort");
 endtask
 
+function automatic bit is_mapped(input logic [APB_ADDR_W-1:0] offset);
+  foreach (register_map[index]) begin
+    if (register_map[index].offset == {offset[APB_ADDR_W-1:2], 2'b00}) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 task automatic test_reg_unmapped();
   logic [31:0] value;
   logic [7:0] code;
@@ -478,3 +346,162 @@ task automatic test_build_features();
   // A failing memory is repairable with rl_bira and plain fail without it
   check_flip_verdict();
 endtask
+
+// Error register
+
+task automatic gap_expect_error(input logic [7:0] code, input int unsigned count,
+                                input string what);
+  reg_expect(REG_ERROR, {8'h0, 16'(count), code}, 32'hFFFF_FFFF, what);
+endtask
+
+task automatic test_error_register();
+  logic [31:0] value;
+  bit error;
+  bit completed;
+  int unsigned cycles;
+  int group;
+  completion_t entry;
+  group = parallel_group();
+
+  // Reset value, and reading leaves it alone
+  gap_expect_error(8'h0, 0, "ERROR after core reset");
+
+  // Each rejection or error counts once and leaves its code
+  submit(32'h0000_000E, error, cycles);
+  check(error, "opcode 14 accepted");
+  gap_expect_error(ST_BAD_OPCODE, 1, "ERROR after one rejection");
+  gap_expect_error(ST_BAD_OPCODE, 1, "ERROR read a second time");
+  submit(command_word(CMD_CLEAR_LOG) | 32'h8000_0000, error, cycles);
+  gap_expect_error(ST_RESERVED_SET, 2, "ERROR after a reserved bit");
+  apb.read(GAP_UNMAPPED, value, error);
+  check(error, "unmapped read completed without PSLVERR");
+  gap_expect_error(ST_BAD_ADDRESS, 3, "ERROR after an unmapped read");
+  apb.write(REG_ID, 32'h0, error);
+  gap_expect_error(ST_BAD_ADDRESS, 4, "ERROR after a write to ID");
+  apb.write_full(REG_CTRL, 32'h1, 4'hF, 3'b000, error, cycles);
+  gap_expect_error(ST_BAD_ADDRESS, 5, "ERROR after an unprivileged write");
+  apb.write_full(REG_CMD, command_word(CMD_CLEAR_LOG), 4'h7, 3'b001, error, cycles);
+  gap_expect_error(ST_BAD_ADDRESS, 6, "ERROR after a command write without every strobe");
+  load_pause_program(4000);
+  submit_ok(long_run_word(group));
+  apb.write(REG_BUDGET, 32'h0, error);
+  check(error, "BUDGET write during a run not locked");
+  gap_expect_error(ST_LOCKED, 7, "ERROR after a locked write");
+  reg_write(REG_ABORT, 32'h1);
+  wait_idle(5000);
+  pop_completion(entry);
+  if (BUILD_HAS_TAP) begin
+    tap.reg_write(REG_CMD, 32'h0000_000D, error, completed);
+    check(completed && error, "TAP opcode 13 not rejected");
+    gap_expect_error(ST_BAD_OPCODE, 8, "ERROR after a TAP rejection");
+  end
+
+  // Any write clears it
+  reg_write(REG_ERROR, 32'h0);
+  gap_expect_error(8'h0, 0, "ERROR after a write of 0");
+  submit(32'h0000_000A, error, cycles);
+  reg_write(REG_ERROR, 32'h0000_0100);
+  gap_expect_error(8'h0, 0, "ERROR after a write of 0x100");
+
+  // Soft reset keeps it
+  submit(32'h0000_0009, error, cycles);
+  reg_write(REG_BUDGET, 32'h0);
+  submit(long_run_word(group), error, cycles);
+  reg_write(REG_BUDGET, 32'h3FF);
+  gap_expect_error(ST_OVER_BUDGET, 2, "ERROR before soft reset");
+  submit_ok(command_word(CMD_SOFT_RESET));
+  wait_idle(5000);
+  pop_completion(entry);
+  check(entry.valid && entry.opcode == CMD_SOFT_RESET && entry.status == ST_OK,
+        "SOFT_RESET did not complete OK");
+  gap_expect_error(ST_OVER_BUDGET, 2, "ERROR after soft reset");
+  submit(32'h0000_0000, error, cycles);
+  gap_expect_error(ST_BAD_OPCODE, 3, "ERROR counting on after soft reset");
+
+  // Core reset clears it, also for an access in the first cycle after the reset
+  core_reset(4);
+  @(posedge clk);
+  gap_expect_error(8'h0, 0, "ERROR read first after core reset");
+  apb.read(GAP_UNMAPPED, value, error);
+  gap_expect_error(ST_BAD_ADDRESS, 1, "ERROR after the first error since core reset");
+  core_reset(4);
+  @(posedge clk);
+  apb.read(GAP_UNMAPPED, value, error);
+  check(error, "unmapped read in the first cycle after core reset completed without PSLVERR");
+  gap_expect_error(ST_BAD_ADDRESS, 1, "ERROR after an error in the first cycle after core reset");
+
+  // The count saturates and the code still follows the last error
+  for (int index = 1; index < 65540; index++) begin
+    apb.read(GAP_UNMAPPED, value, error);
+    if (index % 16384 == 0) note($sformatf("%0d errors so far", index + 1));
+  end
+  gap_expect_error(ST_BAD_ADDRESS, 65535, "ERROR after 65,540 errors");
+  submit(32'h0000_000F, error, cycles);
+  gap_expect_error(ST_BAD_OPCODE, 65535, "ERROR after a rejection at saturation");
+  reg_write(REG_ERROR, 32'hFFFF_FFFF);
+  gap_expect_error(8'h0, 0, "ERROR cleared at saturation");
+endtask
+
+// Dispatch, one process per test
+initial begin : run_reg_reset
+  wait (dispatch_ready);
+  if (test_name == "reg_reset") begin
+    dispatch_count++;
+    test_reg_reset();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_reg_access
+  wait (dispatch_ready);
+  if (test_name == "reg_access") begin
+    dispatch_count++;
+    test_reg_access();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_reg_strobe
+  wait (dispatch_ready);
+  if (test_name == "reg_strobe") begin
+    dispatch_count++;
+    test_reg_strobe();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_reg_pprot
+  wait (dispatch_ready);
+  if (test_name == "reg_pprot") begin
+    dispatch_count++;
+    test_reg_pprot();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_reg_unmapped
+  wait (dispatch_ready);
+  if (test_name == "reg_unmapped") begin
+    dispatch_count++;
+    test_reg_unmapped();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_build_features
+  wait (dispatch_ready);
+  if (test_name == "build_features") begin
+    dispatch_count++;
+    test_build_features();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_error_register
+  wait (dispatch_ready);
+  if (test_name == "error_register") begin
+    dispatch_count++;
+    test_error_register();
+    dispatch_done = 1'b1;
+  end
+end

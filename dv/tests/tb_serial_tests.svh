@@ -1,4 +1,29 @@
-// Serial fault location tests
+// Serial collar tests
+
+// Serial groups under both built-in programs, fault-free and with faults
+task automatic test_model_serial_march();
+  int memories[$];
+  model_setup();
+  for (int m = 0; m < NUM_MEM; m++) if (model_ref.serial[m]) memories.push_back(m);
+  if (memories.size() == 0) begin
+    note("serial_march: no serial memory in this configuration");
+    return;
+  end
+  model_only_lanes(memories);
+  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check("serial clean", 1'b1, 1'b1);
+  foreach (memories[i]) begin
+    model_stuck(memories[i], 1, $urandom_range(model_ref.width[memories[i]] - 1), 1'($urandom));
+  end
+  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check("serial stuck");
+  foreach (memories[i]) begin
+    tb_fault_pkg::fault_add(tb_fault_pkg::fault_cell(
+                            tb_fault_pkg::FAULT_DECEPTIVE_READ, memories[i], 2, 0, 1'b0));
+  end
+  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_DIAG_RS, 0, 1'b1, READOUT_STREAM);
+  model_check("serial diag_rs");
+endtask
 
 typedef int serial_bit_map_t[int];
 
@@ -102,12 +127,6 @@ function automatic int serial_check_spares(input int memory, input int columns[$
   end
   return errors;
 endfunction
-
-// Clear every active spare with an empty fuse image
-task automatic serial_clear_spares();
-  model_spares_t none[int];
-  model_apply_fuse(none);
-endtask
 
 function automatic bit serial_repairable_verdict(input int verdict);
   return verdict == tb_model_pkg::VERDICT_REPAIRABLE || verdict == tb_model_pkg::VERDICT_UNCONFIRMED;
@@ -518,3 +537,94 @@ task automatic test_serial_parallel_mix();
             parallel_first <= serial_last,
         "serial and parallel: the groups did not run at once");
 endtask
+
+// Dispatch, one process per test
+initial begin : run_serial_march
+  wait (dispatch_ready);
+  if (test_name == "serial_march") begin
+    dispatch_count++;
+    test_model_serial_march();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_stuck_sweep
+  wait (dispatch_ready);
+  if (test_name == "serial_stuck_sweep") begin
+    dispatch_count++;
+    test_serial_stuck_sweep();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_mid_word
+  wait (dispatch_ready);
+  if (test_name == "serial_mid_word") begin
+    dispatch_count++;
+    test_serial_mid_word();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_two_faults
+  wait (dispatch_ready);
+  if (test_name == "serial_two_faults") begin
+    dispatch_count++;
+    test_serial_two_faults();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_log_volume
+  wait (dispatch_ready);
+  if (test_name == "serial_log_volume") begin
+    dispatch_count++;
+    test_serial_log_volume();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_coupling
+  wait (dispatch_ready);
+  if (test_name == "serial_coupling") begin
+    dispatch_count++;
+    test_serial_coupling();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_intermittent
+  wait (dispatch_ready);
+  if (test_name == "serial_intermittent") begin
+    dispatch_count++;
+    test_serial_intermittent();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_same_direction
+  wait (dispatch_ready);
+  if (test_name == "serial_same_direction") begin
+    dispatch_count++;
+    test_serial_same_direction();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_column_repair
+  wait (dispatch_ready);
+  if (test_name == "serial_column_repair") begin
+    dispatch_count++;
+    test_serial_column_repair();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_serial_parallel_mix
+  wait (dispatch_ready);
+  if (test_name == "serial_parallel_mix") begin
+    dispatch_count++;
+    test_serial_parallel_mix();
+    dispatch_done = 1'b1;
+  end
+end

@@ -1,345 +1,264 @@
-// Slot, retest and fail-log corner tests
+// Fail log and stream tests
+
+// F1: the same faults read three ways give the same multiset
+task automatic test_model_f1_readout_timing();
+  int memory;
+  model_setup();
+  memory = -1;
+  for (int m = 0; m < NUM_MEM; m++) if (!model_ref.serial[m] && memory < 0) memory = m;
+  model_only_lanes('{memory});
+  model_stuck(memory, 1, 0, 1'b0);
+  model_stuck(memory, 2, model_ref.width[memory] - 1, 1'b1);
+  tb_fault_pkg::fault_add(tb_fault_pkg::fault_cell(
+                          tb_fault_pkg::FAULT_READ_DESTRUCTIVE, memory, 3, 0, 1'b1));
+  for (int mode = 0; mode < 3; mode++) begin
+    model_stall_seed = test_seed + 7;
+    model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1,
+              mode == 0 ? READOUT_STREAM : (mode == 1 ? READOUT_STREAM_RANDOM : READOUT_AFTER_RUN));
+    model_check(
+        $sformatf(
+        "f1 readout %s", mode == 0 ? "stream ready" : (mode == 1 ? "stream random" : "after run")));
+    check(model_dropped == 0, $sformatf("f1: %0d observations dropped", model_dropped));
+  end
+endtask
+
+// F2: an open wordline on the widest memory under hold-on-full loses nothing
+task automatic test_model_f2_wordline_hold();
+  int memory;
+  int best;
+  model_setup();
+  memory = -1;
+  best   = 0;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    int score;
+    score = model_ref.width[m] * 64 + (model_ref.mux_log2[m] << 1);
+    if (!model_ref.serial[m] && score > best) begin
+      best   = score;
+      memory = m;
+    end
+  end
+  note($sformatf(
+       "f2: memory %0d, %0d bits, mux %0d",
+       memory,
+       model_ref.width[memory],
+       1 << model_ref.mux_log2[memory]
+       ));
+  model_only_lanes('{memory});
+  model_stuck_row(memory, 1, 1'b1);
+  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check("f2_wordline_hold");
+  check(model_dropped == 0, $sformatf("f2: %0d observations dropped", model_dropped));
+endtask
+
+// F6: merges race stream pops. A run fills the stalled log, and a second identical run
+// merges into it while the stream is released at a different cycle each time.
+task automatic test_model_f6_merge_pop_race();
+  model_element_t elements[$];
+  int memory;
+  int unsigned first_run[longint unsigned];
+  longint unsigned first_observations;
+  model_setup();
+  memory = -1;
+  for (int m = 0; m < NUM_MEM; m++) if (!model_ref.serial[m] && memory < 0) memory = m;
+  model_only_lanes('{memory});
+  elements.delete();
+  elements.push_back(model_element(0, 0, 0, 0, '{3}));
+  elements.push_back(model_element(0, 0, 0, 0, '{1}));
+  model_load_ucode(elements);
+  for (int a = 0; a < model_ref.depth[memory] && a < 40; a++) model_stuck(memory, a, 0, 1'b1);
+  for (int offset = 0; offset < 12; offset++) begin
+    logic [31:0] value;
+    completion_t entry;
+    int errors;
+
+    // Fill the log with the first run
+    model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_UCODE, 0, 1'b1, READOUT_STALLED);
+    first_run = model_ref.expected;
+    first_observations = model_ref.observations;
+
+    // Second run, released after offset cycles of its first failure
+    model_ref.predict(int'(model_enabled_groups()), tb_model_pkg::PROGRAM_UCODE, 0);
+    submit_ok(run_word(model_enabled_groups(), int'(PROG_UCODE), 0, 1'b0));
+    while (!(sram_ce[memory] && !sram_we[memory])) @(posedge clk);
+    repeat (offset + 6) @(posedge clk);
+    sink.set_ready();
+    wait_completion(200000, entry);
+    check(entry.valid && entry.status == int'(ST_OK), "f6: second run did not end OK");
+    model_drain_stream(20000);
+    reg_read(REG_DROP_COUNT, value);
+    foreach (first_run[key]) begin
+      if (model_ref.expected.exists(key)) model_ref.expected[key] += first_run[key];
+      else model_ref.expected[key] = first_run[key];
+    end
+    model_ref.observations += first_observations;
+    errors = model_ref.check_log(sink.records, 64'(value), $sformatf("f6 offset %0d", offset));
+    note($sformatf(
+         "f6 offset %0d: %0d records, %0d observations, %0d dropped, %0d differences",
+         offset,
+         sink.records.size(),
+         model_ref.observations,
+         value,
+         errors
+         ));
+    check(errors == 0 && value == 0, $sformatf(
+          "f6 offset %0d: %0d differences, %0d dropped", offset, errors, value));
+  end
+endtask
+
+// F12: a stuck column overflows the log under the drop policy, and observations balance
+task automatic test_model_f12_stuck_column_overflow();
+  int memory;
+  model_setup();
+  memory = -1;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    if (!model_ref.serial[m] && (memory < 0 || model_ref.depth[m] > model_ref.depth[memory])) begin
+      if (model_ref.depth[m] <= 4096) memory = m;
+    end
+  end
+  model_only_lanes('{memory});
+  model_stuck_column(memory, 1, 1'b1);
+  model_stuck_column(memory, 2, 1'b0);
+  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b0, READOUT_AFTER_RUN);
+  model_check("f12_stuck_column_overflow");
+  check(model_dropped > 0, "f12: the log never overflowed");
+endtask
+
+// Separate holding registers for APB and TAP
+task automatic test_f8_holding_registers();
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [63:0] record_a;
+  logic [63:0] record_b;
+  logic [63:0] expected[$];
+  logic [63:0] seen[$];
+  record_t record;
+  int memory = -1;
+  int unsigned group;
+  int depth = MAX_DEPTH + 1;
+  int bit_index = 1;
+  completion_t entry;
+
+  // Shallowest parallel memory, one stuck read bit
+  for (int index = 0; index < NUM_MEM; index++) begin
+    if (!MEM_TABLE[index].serial && int'(MEM_TABLE[index].depth) < depth) begin
+      memory = index;
+      depth  = int'(MEM_TABLE[index].depth);
+    end
+  end
+  group = int'(MEM_TABLE[memory].group);
+  check(5 * depth <= DEFAULT_FIFO_DEPTH, "configuration has no memory small enough");
+
+  // Records expected from March C-: every read of elements 1 to 5 fails in one bit
+  for (int element = 1; element <= 5; element++) begin
+    for (int address = 0; address < depth; address++) begin
+      record = '0;
+      record.memory = MEM_ID_W'(memory);
+      record.address = ADDR_W'(address);
+      record.bit_index = BIT_W'(bit_index);
+      record.element = ELEM_W'(element);
+      expected.push_back(64'(record));
+    end
+  end
+
+  reg_write(REG_CTRL, 32'h0);
+  rdata_flip[memory] = DATA_W'(1) << bit_index;
+  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+  expect_completion(march_c_cycles(group), 0, CMD_RUN, SRC_APB, ST_OK, "March C-");
+  rdata_flip[memory] = '0;
+  reg_expect(REG_LOG_COUNT, 32'(expected.size()), 32'hFFFF_FFFF, "LOG_COUNT after the run");
+
+  // APB pop, read twice
+  reg_write(REG_LOG_POP, 32'h1);
+  reg_expect(REG_LOG_VALID, 32'h1, 32'hFFFF_FFFF, "APB LOG_VALID after a pop");
+  reg_read(REG_LOG_LO, low);
+  reg_read(REG_LOG_HI, high);
+  record_a = {high, low};
+  seen.push_back(record_a);
+  reg_expect(REG_LOG_LO, record_a[31:0], 32'hFFFF_FFFF, "APB LOG_LO read again");
+  reg_expect(REG_LOG_HI, record_a[63:32], 32'hFFFF_FFFF, "APB LOG_HI read again");
+  reg_expect(REG_LOG_COUNT, 32'(expected.size() - 1), 32'hFFFF_FFFF, "LOG_COUNT after a pop");
+
+  if (BUILD_HAS_TAP) begin
+    // TAP pop between the two halves of an APB read
+    reg_read(REG_LOG_LO, low);
+    tap_write(REG_LOG_POP, 32'h1);
+    reg_read(REG_LOG_HI, high);
+    check({high, low} == record_a, "APB record torn by a TAP pop");
+    tap_read(REG_LOG_VALID, value);
+    check(value == 32'h1, "TAP LOG_VALID after a TAP pop");
+    tap_read(REG_LOG_LO, low);
+    tap_read(REG_LOG_HI, high);
+    record_b = {high, low};
+    seen.push_back(record_b);
+    check(record_b != record_a, "TAP popped the APB record again");
+
+    // TAP pop, TAP reset, then the shift-out
+    tap_write(REG_LOG_POP, 32'h1);
+    tap.reset_trst(20, 0);
+    tap_read(REG_LOG_VALID, value);
+    check(value == 32'h1, "TAP LOG_VALID lost by a TAP reset");
+    tap_read(REG_LOG_LO, low);
+    tap_read(REG_LOG_HI, high);
+    seen.push_back({high, low});
+    tap_read(REG_LOG_LO, value);
+    check(value == low, "TAP LOG_LO not re-readable");
+    reg_expect(REG_LOG_LO, record_a[31:0], 32'hFFFF_FFFF, "APB LOG_LO after TAP pops");
+  end
+
+  // Drain, alternating sources
+  for (int index = 0; index < 2 * DEFAULT_FIFO_DEPTH; index++) begin
+    if (BUILD_HAS_TAP && index % 3 == 2) begin
+      tap_write(REG_LOG_POP, 32'h1);
+      tap_read(REG_LOG_VALID, value);
+      if (!value[0]) break;
+      tap_read(REG_LOG_LO, low);
+      tap_read(REG_LOG_HI, high);
+    end else begin
+      reg_write(REG_LOG_POP, 32'h1);
+      reg_read(REG_LOG_VALID, value);
+      if (!value[0]) break;
+      reg_read(REG_LOG_LO, low);
+      reg_read(REG_LOG_HI, high);
+    end
+    seen.push_back({high, low});
+  end
+  reg_expect(REG_LOG_COUNT, 32'h0, 32'hFFFF_FFFF, "LOG_COUNT after draining");
+
+  // The records read are exactly those expected
+  check(seen.size() == expected.size(), $sformatf(
+        "%0d records read, %0d expected", seen.size(), expected.size()));
+  foreach (seen[index]) begin
+    int found[$];
+    found = expected.find_first_index(item) with (item == seen[index]);
+    if (found.size() == 0) begin
+      check(1'b0, $sformatf("unexpected or duplicated record 0x%016h", seen[index]));
+    end else begin
+      expected.delete(found[0]);
+    end
+  end
+  foreach (expected[index]) check(1'b0, $sformatf("record 0x%016h missing", expected[index]));
+
+  // An empty pop clears LOG_VALID, and CLEAR_LOG clears both holding registers
+  reg_write(REG_LOG_POP, 32'h1);
+  reg_expect(REG_LOG_VALID, 32'h0, 32'hFFFF_FFFF, "APB LOG_VALID after an empty pop");
+  rdata_flip[memory] = DATA_W'(1) << bit_index;
+  submit_ok(run_word(group_bit(group), PROG_MARCH_C, 0, 1'b0));
+  expect_completion(march_c_cycles(group), 1, CMD_RUN, SRC_APB, ST_OK, "second March C-");
+  rdata_flip[memory] = '0;
+  reg_write(REG_LOG_POP, 32'h1);
+  if (BUILD_HAS_TAP) tap_write(REG_LOG_POP, 32'h1);
+  submit_ok(command_word(CMD_CLEAR_LOG));
+  expect_completion(2000, 2, CMD_CLEAR_LOG, SRC_APB, ST_OK, "CLEAR_LOG");
+  reg_expect(REG_LOG_VALID, 32'h0, 32'hFFFF_FFFF, "APB LOG_VALID after CLEAR_LOG");
+  reg_expect(REG_LOG_COUNT, 32'h0, 32'hFFFF_FFFF, "LOG_COUNT after CLEAR_LOG");
+  if (BUILD_HAS_TAP) begin
+    tap_read(REG_LOG_VALID, value);
+    check(value == 32'h0, "TAP LOG_VALID after CLEAR_LOG");
+  end
+endtask
 
 localparam int REPEAT_FULL = 256;
-
-// Longest stretch between two accesses of one memory
-bit access_gap_enable = 1'b0;
-int access_gap_memory = 0;
-longint unsigned access_gap_last = 0;
-longint unsigned access_gap_longest = 0;
-
-always @(posedge clk) begin
-  if (access_gap_enable && sram_ce[access_gap_memory]) begin
-    if (access_gap_last != 0 && cycle - access_gap_last > access_gap_longest) begin
-      access_gap_longest = cycle - access_gap_last;
-    end
-    access_gap_last = cycle;
-  end
-end
-
-function automatic void access_gap_start(input int memory);
-  access_gap_memory = memory;
-  access_gap_last = 0;
-  access_gap_longest = 0;
-  access_gap_enable = 1'b1;
-endfunction
-
-// Build fields of the block
-task automatic read_build(output int slots, output int log_depth);
-  logic [31:0] value;
-  reg_read(REG_BUILD, value);
-  slots = int'(value[11:8]);
-  log_depth = int'(value[22:16]);
-endtask
-
-task automatic set_budget(input int budget);
-  reg_write(REG_BUDGET, 32'(budget));
-  model_ref.budget = budget;
-endtask
-
-// First and last SRAM access of each group of the last run
-function automatic void group_spans(output bit active[NUM_GROUP],
-                                    output longint unsigned first[NUM_GROUP],
-                                    output longint unsigned last[NUM_GROUP]);
-  for (int g = 0; g < NUM_GROUP; g++) begin
-    active[g] = 1'b0;
-    first[g]  = 0;
-    last[g]   = 0;
-  end
-  for (int m = 0; m < NUM_MEM; m++) begin
-    tb_fault_pkg::tb_sram_monitor monitor;
-    int group;
-    if (!model_ref.lane_enable[m]) continue;
-    group = model_ref.lane_group[m];
-    if (!model_ref.group_in_run[group]) continue;
-    monitor = tb_fault_pkg::sram_monitor[m];
-    if (monitor.access_count == 0) continue;
-    if (!active[group] || monitor.first_cycle < first[group]) first[group] = monitor.first_cycle;
-    if (!active[group] || monitor.last_cycle > last[group]) last[group] = monitor.last_cycle;
-    active[group] = 1'b1;
-  end
-endfunction
-
-// Tokens and groups seen at once at the SRAM ports. A group holds its tokens at least from
-// its first access to its last, so the sum over those spans must stay within the budget.
-task automatic check_port_budget(input string tag, input int budget, input int slots,
-                                 output int peak_groups);
-  bit active[NUM_GROUP];
-  longint unsigned first[NUM_GROUP];
-  longint unsigned last[NUM_GROUP];
-  int peak_cost;
-  group_spans(active, first, last);
-  peak_cost   = 0;
-  peak_groups = 0;
-  for (int g = 0; g < NUM_GROUP; g++) begin
-    int cost;
-    int count;
-    if (!active[g]) continue;
-    cost  = 0;
-    count = 0;
-    for (int h = 0; h < NUM_GROUP; h++) begin
-      if (active[h] && first[h] <= first[g] && last[h] >= first[g]) begin
-        cost += model_ref.group_cost(h);
-        count++;
-      end
-    end
-    if (cost > peak_cost) peak_cost = cost;
-    if (count > peak_groups) peak_groups = count;
-  end
-  note($sformatf(
-       "%s: at most %0d groups and %0d tokens at once, budget %0d, %0d slots",
-       tag,
-       peak_groups,
-       peak_cost,
-       budget,
-       slots
-       ));
-  check(peak_cost <= budget, $sformatf(
-        "%s: groups of %0d tokens ran at once over a budget of %0d", tag, peak_cost, budget));
-  check(peak_groups <= slots, $sformatf(
-        "%s: %0d groups ran at once with %0d slots", tag, peak_groups, slots));
-endtask
-
-// Random stuck-at and transition cells, one of each per memory
-function automatic void random_faults();
-  for (int m = 0; m < NUM_MEM; m++) begin
-    model_stuck(m, $urandom_range(model_ref.depth[m] - 1), $urandom_range(model_ref.width[m] - 1),
-                1'($urandom));
-    if (model_ref.serial[m]) continue;
-    tb_fault_pkg::fault_add(tb_fault_pkg::fault_cell(
-                            tb_fault_pkg::FAULT_TRANSITION,
-                            m,
-                            $urandom_range(
-                                model_ref.depth[m] - 1
-                            ),
-                            $urandom_range(
-                                model_ref.width[m] - 1
-                            ),
-                            1'($urandom)
-                            ));
-  end
-endfunction
-
-// Every group at once under a budget of the first eight groups. The first group to end
-// returns one token, which the weight-2 group cannot use, so a later weight-1 group passes it.
-task automatic test_admit_budget_eight();
-  bit active[NUM_GROUP];
-  longint unsigned first[NUM_GROUP];
-  longint unsigned last[NUM_GROUP];
-  logic [NUM_GROUP-1:0] mask;
-  int slots;
-  int log_depth;
-  int budget;
-  int started;
-  int heavy;
-  int light;
-  int peak;
-  model_setup();
-  read_build(slots, log_depth);
-  mask = model_enabled_groups();
-
-  // Find the budget and the groups left waiting
-  budget = 0;
-  started = 0;
-  heavy = -1;
-  light = -1;
-  for (int g = 0; g < NUM_GROUP; g++) begin
-    if (!mask[g]) continue;
-    if (started < slots) begin
-      budget += model_ref.group_cost(g);
-      started++;
-    end else if (heavy < 0 && model_ref.group_cost(g) > 1) begin
-      heavy = g;
-    end else if (heavy >= 0 && light < 0 && model_ref.group_cost(g) == 1) begin
-      light = g;
-    end
-  end
-  check(slots == 8 && started == slots && heavy >= 0 && light >= 0, $sformatf(
-        "admit_budget_eight: %0d slots, %0d groups started, waiting groups %0d and %0d",
-        slots,
-        started,
-        heavy,
-        light
-        ));
-  if (heavy < 0 || light < 0) return;
-  note($sformatf(
-       "admit_budget_eight: budget %0d, group %0d of cost %0d waits, group %0d passes",
-       budget,
-       heavy,
-       model_ref.group_cost(
-           heavy
-       ),
-       light
-       ));
-  set_budget(budget);
-
-  // Run fault-free with the test time
-  model_run(mask, tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
-  model_check("admit_budget_eight fault-free", 1'b1, 1'b1);
-  check_port_budget("admit_budget_eight fault-free", budget, slots, peak);
-  check(peak == slots, $sformatf(
-        "admit_budget_eight: only %0d groups ran at once, %0d slots", peak, slots));
-  group_spans(active, first, last);
-  note($sformatf(
-       "admit_budget_eight: group %0d starts at %0d, group %0d at %0d",
-       light,
-       first[light],
-       heavy,
-       first[heavy]
-       ));
-  check(first[light] < first[heavy], $sformatf(
-        "admit_budget_eight: group %0d started before group %0d", heavy, light));
-
-  // Run with faults in every memory
-  random_faults();
-  model_stall_seed = test_seed + 3;
-  model_run(mask, tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM_RANDOM);
-  model_check("admit_budget_eight faults");
-  check_port_budget("admit_budget_eight faults", budget, slots, peak);
-endtask
-
-// Random weights and budgets that leave groups waiting for tokens
-task automatic test_admit_budget_random();
-  logic [NUM_GROUP-1:0] mask;
-  int slots;
-  int log_depth;
-  int peak;
-  model_setup();
-  read_build(slots, log_depth);
-  for (int round = 0; round < 3; round++) begin
-    int largest;
-    int total;
-    int budget;
-    int program_select;
-    string tag;
-
-    // Draw weights and a budget below the total cost
-    for (int m = 0; m < NUM_MEM; m++) begin
-      model_write_lane(m, int'(MEM_TABLE[m].group), 1'b1, $urandom_range(1, 4));
-    end
-    mask = model_enabled_groups();
-    largest = 0;
-    total = 0;
-    for (int g = 0; g < NUM_GROUP; g++) begin
-      if (!mask[g]) continue;
-      total += model_ref.group_cost(g);
-      if (model_ref.group_cost(g) > largest) largest = model_ref.group_cost(g);
-    end
-    budget = $urandom_range(largest, total > largest ? total - 1 : total);
-    set_budget(budget);
-    program_select = round == 2 ? tb_model_pkg::PROGRAM_DIAG_RS : tb_model_pkg::PROGRAM_MARCH_C;
-    tag = $sformatf("admit_budget_random round %0d", round);
-    note($sformatf("%s: costs up to %0d, total %0d, budget %0d", tag, largest, total, budget));
-
-    // Fault-free first, with the test time, then with faults
-    tb_fault_pkg::fault_clear();
-    if (round > 0) random_faults();
-    model_run(mask, program_select, 0, 1'($urandom), READOUT_STREAM);
-    model_check(tag, 1'b1, round == 0);
-    check_port_budget(tag, budget, slots, peak);
-  end
-endtask
-
-// Count the predicted records of one retest class
-function automatic int class_records(input int retest_class);
-  int count;
-  count = 0;
-  foreach (model_ref.expected[key]) if (int'(key[46:45]) == retest_class) count++;
-  return count;
-endfunction
-
-// Intermittent cells under retest: each fails the read and passes a retest for a seed that
-// the model picks, next to stuck cells in the same word
-task automatic test_retest_intermittent();
-  int memories[$];
-  int serial_memories[$];
-  int retest;
-  bit found;
-  int draw;
-  model_setup();
-  for (int m = 0; m < NUM_MEM; m++) begin
-    if (model_ref.serial[m]) serial_memories.push_back(m);
-    else if (model_ref.depth[m] <= 64 && model_ref.width[m] > 1) memories.push_back(m);
-  end
-  retest = $urandom_range(1, 7);
-  note($sformatf("retest_intermittent: %0d parallel memories, retest %0d", memories.size(), retest
-       ));
-  model_only_lanes(memories);
-
-  // Pick intermittent seeds for which the model expects an intermittent record
-  found = 1'b0;
-  for (draw = 0; draw < 200 && !found; draw++) begin
-    tb_fault_pkg::fault_clear();
-    foreach (memories[i]) begin
-      model_fault_t fault;
-      int memory;
-      int address;
-      int victim;
-      memory = memories[i];
-      address = $urandom_range(model_ref.depth[memory] - 1);
-      victim = $urandom_range(model_ref.width[memory] - 1);
-      fault = tb_fault_pkg::fault_cell(tb_fault_pkg::FAULT_INTERMITTENT, memory, address, victim,
-                                       1'($urandom));
-      fault.probability = $urandom_range(16000, 40000);
-      fault.seed = $urandom;
-      tb_fault_pkg::fault_add(fault);
-      model_stuck(memory, address, (victim + 1) % model_ref.width[memory], 1'($urandom));
-    end
-    model_ref.predict(int'(model_enabled_groups()), tb_model_pkg::PROGRAM_MARCH_C, retest);
-    found = class_records(tb_model_pkg::CLASS_INTERMITTENT) > 0;
-  end
-  check(found, "retest_intermittent: no draw gives an intermittent record in the model");
-  note($sformatf(
-       "retest_intermittent: draw %0d expects %0d intermittent, %0d stable, %0d retest-only",
-       draw,
-       class_records(
-           tb_model_pkg::CLASS_INTERMITTENT
-       ),
-       class_records(
-           tb_model_pkg::CLASS_STABLE
-       ),
-       class_records(
-           tb_model_pkg::CLASS_RETEST_ONLY
-       )
-       ));
-
-  // March C- and DiagRSMarch on the parallel memories
-  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, retest, 1'b1, READOUT_STREAM);
-  model_check("retest_intermittent march_c");
-  check(class_records(tb_model_pkg::CLASS_INTERMITTENT) > 0,
-        "retest_intermittent: the run left no intermittent record in the model");
-  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_DIAG_RS, retest, 1'b1, READOUT_STREAM);
-  model_check("retest_intermittent diag_rs");
-  note($sformatf(
-       "retest_intermittent diag_rs: %0d intermittent records",
-       class_records(
-           tb_model_pkg::CLASS_INTERMITTENT
-       )
-       ));
-
-  // The same on the serial memories
-  if (serial_memories.size() == 0) return;
-  tb_fault_pkg::fault_clear();
-  model_only_lanes(serial_memories);
-  foreach (serial_memories[i]) begin
-    model_fault_t fault;
-    int memory;
-    memory = serial_memories[i];
-    fault = tb_fault_pkg::fault_cell(tb_fault_pkg::FAULT_INTERMITTENT, memory, 1,
-                                     model_ref.width[memory] / 2, 1'b0);
-    fault.probability = 24000;
-    fault.seed = $urandom;
-    tb_fault_pkg::fault_add(fault);
-  end
-  model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, retest, 1'b1, READOUT_STREAM);
-  model_check("retest_intermittent serial");
-  note($sformatf(
-       "retest_intermittent serial: %0d intermittent records",
-       class_records(
-           tb_model_pkg::CLASS_INTERMITTENT
-       )
-       ));
-endtask
 
 // One stuck cell read by many runs with the log left unread. Its record merges until the
 // repeat count is full, and every further observation is dropped and counted.
@@ -543,6 +462,28 @@ task automatic test_log_hold_release();
   check(model_dropped == 0, $sformatf("log_hold_release: %0d observations dropped", model_dropped));
 endtask
 
+// Longest stretch between two accesses of one memory
+bit access_gap_enable = 1'b0;
+int access_gap_memory = 0;
+longint unsigned access_gap_last = 0;
+longint unsigned access_gap_longest = 0;
+
+always @(posedge clk) begin
+  if (access_gap_enable && sram_ce[access_gap_memory]) begin
+    if (access_gap_last != 0 && cycle - access_gap_last > access_gap_longest) begin
+      access_gap_longest = cycle - access_gap_last;
+    end
+    access_gap_last = cycle;
+  end
+end
+
+function automatic void access_gap_start(input int memory);
+  access_gap_memory = memory;
+  access_gap_last = 0;
+  access_gap_longest = 0;
+  access_gap_enable = 1'b1;
+endfunction
+
 // The log stays full past the hold timeout, so the group goes on and drops what follows.
 // The log is left unread, in the register window or on a stalled stream.
 task automatic test_log_hold_timeout(input bit stream);
@@ -682,29 +623,48 @@ task automatic test_log_hold_space();
         ));
 endtask
 
-initial begin : run_admit_budget_eight
+// Dispatch, one process per test
+initial begin : run_f1_readout_timing
   wait (dispatch_ready);
-  if (test_name == "admit_budget_eight") begin
+  if (test_name == "f1_readout_timing") begin
     dispatch_count++;
-    test_admit_budget_eight();
+    test_model_f1_readout_timing();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_admit_budget_random
+initial begin : run_f2_wordline_hold
   wait (dispatch_ready);
-  if (test_name == "admit_budget_random") begin
+  if (test_name == "f2_wordline_hold") begin
     dispatch_count++;
-    test_admit_budget_random();
+    test_model_f2_wordline_hold();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_retest_intermittent
+initial begin : run_f6_merge_pop_race
   wait (dispatch_ready);
-  if (test_name == "retest_intermittent") begin
+  if (test_name == "f6_merge_pop_race") begin
     dispatch_count++;
-    test_retest_intermittent();
+    test_model_f6_merge_pop_race();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_f12_stuck_column_overflow
+  wait (dispatch_ready);
+  if (test_name == "f12_stuck_column_overflow") begin
+    dispatch_count++;
+    test_model_f12_stuck_column_overflow();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_f8_holding_registers
+  wait (dispatch_ready);
+  if (test_name == "f8_holding_registers") begin
+    dispatch_count++;
+    test_f8_holding_registers();
     dispatch_done = 1'b1;
   end
 end

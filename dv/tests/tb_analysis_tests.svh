@@ -1,4 +1,4 @@
-// Store limit of the redundancy analysis and the power-on confirmation run
+// Analysis store limit and power-on confirmation tests
 
 // One stuck cell given by its row and physical column
 typedef struct {
@@ -106,11 +106,6 @@ function automatic void store_add(ref store_cell_t cells[$], input int row, inpu
   stuck.column = column;
   stuck.value = value;
   cells.push_back(stuck);
-endfunction
-
-function automatic bit store_holds(input store_cell_t cells[$], input int row, input int column);
-  foreach (cells[i]) if (cells[i].row == row && cells[i].column == column) return 1'b1;
-  return 1'b0;
 endfunction
 
 // Eight cells in the 2 x 2 row and 2 x 2 column pattern. With paired words, the two cells of
@@ -293,55 +288,6 @@ function automatic bit store_case_cells(input int number, input store_shape_t sh
   endcase
 endfunction
 
-// Random map near the limit. Half of the maps are the eight-cell pattern with up to two more
-// cells on its lines or apart. The others have up to two rows and two columns of one to three
-// cells and up to four single cells. Every value is random.
-function automatic void store_random_cells(input store_shape_t shape, ref store_cell_t cells[$]);
-  store_pattern_t pattern;
-  int row;
-  int column;
-  cells.delete();
-  if ($urandom_range(1) == 1) begin
-    store_pattern(shape, cells, pattern, -1, 1'($urandom));
-    for (int k = $urandom_range(2); k > 0; k--) begin
-      case ($urandom_range(
-          2
-      ))
-        0: row = pattern.pair_row[$urandom_range(1)];
-        default: row = store_draw_row(shape, pattern.used_rows);
-      endcase
-      case ($urandom_range(
-          2
-      ))
-        0: column = pattern.pair_column[$urandom_range(1)];
-        default: column = store_draw_column(shape, pattern.used_columns);
-      endcase
-      if (!store_holds(cells, row, column)) store_add(cells, row, column, 1'($urandom));
-    end
-    return;
-  end
-  for (int r = $urandom_range(2); r > 0; r--) begin
-    row = store_draw_row(shape, pattern.used_rows);
-    for (int k = 1 + $urandom_range(2); k > 0; k--) begin
-      store_add(cells, row, store_draw_column(shape, pattern.used_columns), 1'($urandom));
-    end
-  end
-  for (int c = $urandom_range(2); c > 0; c--) begin
-    column = store_draw_column(shape, pattern.used_columns);
-    for (int k = 1 + $urandom_range(2); k > 0; k--) begin
-      store_add(cells, store_draw_row(shape, pattern.used_rows), column, 1'($urandom));
-    end
-  end
-  for (int k = $urandom_range(4); k > 0; k--) begin
-    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
-              shape, pattern.used_columns), 1'($urandom));
-  end
-  if (cells.size() == 0) begin
-    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
-              shape, pattern.used_columns), 1'($urandom));
-  end
-endfunction
-
 function automatic void store_inject(input int memory, input store_cell_t cells[$]);
   int mux_log2;
   mux_log2 = model_ref.mux_log2[memory];
@@ -467,6 +413,60 @@ task automatic test_store_limit_boundary();
     end
   end
 endtask
+
+function automatic bit store_holds(input store_cell_t cells[$], input int row, input int column);
+  foreach (cells[i]) if (cells[i].row == row && cells[i].column == column) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Random map near the limit. Half of the maps are the eight-cell pattern with up to two more
+// cells on its lines or apart. The others have up to two rows and two columns of one to three
+// cells and up to four single cells. Every value is random.
+function automatic void store_random_cells(input store_shape_t shape, ref store_cell_t cells[$]);
+  store_pattern_t pattern;
+  int row;
+  int column;
+  cells.delete();
+  if ($urandom_range(1) == 1) begin
+    store_pattern(shape, cells, pattern, -1, 1'($urandom));
+    for (int k = $urandom_range(2); k > 0; k--) begin
+      case ($urandom_range(
+          2
+      ))
+        0: row = pattern.pair_row[$urandom_range(1)];
+        default: row = store_draw_row(shape, pattern.used_rows);
+      endcase
+      case ($urandom_range(
+          2
+      ))
+        0: column = pattern.pair_column[$urandom_range(1)];
+        default: column = store_draw_column(shape, pattern.used_columns);
+      endcase
+      if (!store_holds(cells, row, column)) store_add(cells, row, column, 1'($urandom));
+    end
+    return;
+  end
+  for (int r = $urandom_range(2); r > 0; r--) begin
+    row = store_draw_row(shape, pattern.used_rows);
+    for (int k = 1 + $urandom_range(2); k > 0; k--) begin
+      store_add(cells, row, store_draw_column(shape, pattern.used_columns), 1'($urandom));
+    end
+  end
+  for (int c = $urandom_range(2); c > 0; c--) begin
+    column = store_draw_column(shape, pattern.used_columns);
+    for (int k = 1 + $urandom_range(2); k > 0; k--) begin
+      store_add(cells, store_draw_row(shape, pattern.used_rows), column, 1'($urandom));
+    end
+  end
+  for (int k = $urandom_range(4); k > 0; k--) begin
+    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
+              shape, pattern.used_columns), 1'($urandom));
+  end
+  if (cells.size() == 0) begin
+    store_add(cells, store_draw_row(shape, pattern.used_rows), store_draw_column(
+              shape, pattern.used_columns), 1'($urandom));
+  end
+endfunction
 
 // Random maps of lines and single cells around the limit
 task automatic test_store_limit_random();

@@ -84,6 +84,11 @@ function automatic void model_pause_program(ref model_element_t elements[$]);
   elements.push_back(model_element(1, 0, 0, 0, '{2}));
 endfunction
 
+function automatic bit model_uses_retention(input model_fault_t faults[$]);
+  foreach (faults[f]) if (faults[f].kind == tb_fault_pkg::FAULT_RETENTION) return 1'b1;
+  return 1'b0;
+endfunction
+
 // At least 2,000 single and double fault injections on the parallel memories
 task automatic test_model_diagnosis_campaign();
   localparam int RETENTION_PAUSE = 2000;
@@ -202,79 +207,6 @@ task automatic test_model_diagnosis_campaign();
            100.0 * matched / total);
   check(total >= target, "diagnosis: fewer injections than the target");
   check(100 * matched >= 98 * total, "diagnosis: match rate below 98%");
-endtask
-
-function automatic bit model_uses_retention(input model_fault_t faults[$]);
-  foreach (faults[f]) if (faults[f].kind == tb_fault_pkg::FAULT_RETENTION) return 1'b1;
-  return 1'b0;
-endfunction
-
-// CRC-32 of image words, least significant byte first
-function automatic logic [31:0] model_crc32(input logic [31:0] words[$]);
-  logic [31:0] crc;
-  crc = 32'hFFFF_FFFF;
-  foreach (words[i]) begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      crc = crc ^ 32'(words[i][8*byte_index+:8]);
-      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-    end
-  end
-  return ~crc;
-endfunction
-
-typedef struct {
-  bit row_en[2];
-  int row[2];
-  bit column_en[2];
-  int column[2];
-} model_spares_t;
-
-// Load a fuse image and apply it alone
-task automatic model_apply_fuse(input model_spares_t spares[int]);
-  logic [31:0] words[$];
-  int count;
-  count = 0;
-  words.push_back(32'h0);
-  foreach (spares[m]) begin
-    logic [31:0] word_a;
-    logic [31:0] word_b;
-    word_a = '0;
-    word_b = '0;
-    word_a[13:0] = 14'(spares[m].row[0]);
-    word_a[14] = spares[m].row_en[0];
-    word_a[28:15] = 14'(spares[m].row[1]);
-    word_a[29] = spares[m].row_en[1];
-    word_b[11:0] = 12'(spares[m].column[0]);
-    word_b[12] = spares[m].column_en[0];
-    word_b[24:13] = 12'(spares[m].column[1]);
-    word_b[25] = spares[m].column_en[1];
-    word_b[31:26] = 6'(m);
-    words.push_back(word_a);
-    words.push_back(word_b);
-    count++;
-  end
-  words[0] = {16'hF05E, 8'h01, 8'(count)};
-  words.push_back(model_crc32(words));
-  fuse.clear_image('1);
-  foreach (words[i]) fuse.image[i] = words[i];
-  model_command(command_word(CMD_FUSE_LOAD), "FUSE_LOAD");
-  model_command(32'(CMD_REPAIR_APPLY), "REPAIR_APPLY fuse");
-
-  // The redundancy pins must carry the image
-  for (int m = 0; m < NUM_MEM; m++) begin
-    model_spares_t want;
-    bit ok;
-    want = '{row_en: '{0, 0}, row: '{0, 0}, column_en: '{0, 0}, column: '{0, 0}};
-    if (spares.exists(m)) want = spares[m];
-    ok = 1'b1;
-    for (int s = 0; s < 2; s++) begin
-      if (sram_spare_row_en[m][s] != want.row_en[s]) ok = 1'b0;
-      if (want.row_en[s] && int'(sram_spare_row[m][s]) != want.row[s]) ok = 1'b0;
-      if (sram_spare_col_en[m][s] != want.column_en[s]) ok = 1'b0;
-      if (want.column_en[s] && int'(sram_spare_col[m][s]) != want.column[s]) ok = 1'b0;
-    end
-    check(ok, $sformatf("repair: memory %0d redundancy pins do not carry its fuse entry", m));
-  end
 endtask
 
 // 5,000 random fail maps of stuck cells, rows and columns, with and without fuse spares
@@ -421,3 +353,22 @@ task automatic test_model_repair_campaign();
   check(100 * repaired >= 97 * repairable, "repair: fewer than 97% of repairable maps repaired");
   check(not_verified == 0, "repair: applied repairs did not make memories pass");
 endtask
+
+// Dispatch, one process per test
+initial begin : run_diagnosis_campaign
+  wait (dispatch_ready);
+  if (test_name == "diagnosis_campaign") begin
+    dispatch_count++;
+    test_model_diagnosis_campaign();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_repair_campaign
+  wait (dispatch_ready);
+  if (test_name == "repair_campaign") begin
+    dispatch_count++;
+    test_model_repair_campaign();
+    dispatch_done = 1'b1;
+  end
+end
