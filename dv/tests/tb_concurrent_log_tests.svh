@@ -370,7 +370,8 @@ task automatic gap_calibrate();
   reg_write(REG_ERROR, 32'h0);
   reg_write(REG_IRQ_STATUS, 32'h2);
   note($sformatf(
-       "APB setup to irq %0d cycles, TAP request to irq %0d cycles", gap_apb_offset, gap_tap_offset));
+       "APB setup to irq %0d cycles, TAP request to irq %0d cycles", gap_apb_offset, gap_tap_offset
+       ));
 endtask
 
 // Update-DR of a prepared TAP pop and an APB pop, lead core cycles apart (positive when the APB
@@ -421,7 +422,8 @@ task automatic gap_race_pop(input int lead, output logic [63:0] apb_record,
     tap.regacc_scan(1'b0, 1'b0, '0, '0, captured);
     polls++;
   end
-  check(captured[32] && !captured[33], $sformatf("TAP pop not completed: capture 0x%012h", captured));
+  check(captured[32] && !captured[33], $sformatf("TAP pop not completed: capture 0x%012h", captured
+        ));
 
   // Read both holding registers
   reg_read(REG_LOG_VALID, value);
@@ -521,26 +523,29 @@ task automatic test_log_pop_same_cycle();
     gap_race_pop(lead, apb_record, tap_record, apb_valid, tap_valid, skew);
     if (round == 0) begin
       base_lead = -skew;
-      note($sformatf("lead 0 gives skew %0d, sweeping leads %0d to %0d", skew, base_lead - 6,
-                     base_lead + 5));
+      note($sformatf(
+           "lead 0 gives skew %0d, sweeping leads %0d to %0d", skew, base_lead - 6, base_lead + 5));
     end
     if (skew == 0) same_lead = lead;
     apb_bit = int'(apb_record[27:20]);
     tap_bit = int'(tap_record[27:20]);
     check(apb_valid && tap_valid, $sformatf(
           "lead %0d: LOG_VALID APB %0b TAP %0b", lead, apb_valid, tap_valid));
-    check(apb_record[5:0] == memory && apb_record[19:6] == 0 && apb_record[55:48] == 0 &&
+    check(
+        apb_record[5:0] == memory && apb_record[19:6] == 0 && apb_record[55:48] == 0 &&
               tap_record[5:0] == memory && tap_record[19:6] == 0 && tap_record[55:48] == 0,
-          $sformatf("lead %0d: records 0x%016h and 0x%016h", lead, apb_record, tap_record));
-    check(apb_bit != tap_bit && (apb_bit == remaining[0] || apb_bit == remaining[1]) &&
-              (tap_bit == remaining[0] || tap_bit == remaining[1]), $sformatf(
-          "lead %0d: APB got bit %0d, TAP bit %0d, the log head is bit %0d and the next bit %0d",
-          lead,
-          apb_bit,
-          tap_bit,
-          remaining[0],
-          remaining[1]
-          ));
+        $sformatf("lead %0d: records 0x%016h and 0x%016h", lead, apb_record, tap_record));
+    check(
+        apb_bit != tap_bit && (apb_bit == remaining[0] || apb_bit == remaining[1]) &&
+              (tap_bit == remaining[0] || tap_bit == remaining[1]),
+        $sformatf(
+        "lead %0d: APB got bit %0d, TAP bit %0d, the log head is bit %0d and the next bit %0d",
+        lead,
+        apb_bit,
+        tap_bit,
+        remaining[0],
+        remaining[1]
+        ));
     apb_head = apb_bit == remaining[0];
     note($sformatf(
          "lead %0d: skew %0d, APB bit %0d, TAP bit %0d, head to %s",
@@ -598,7 +603,7 @@ task automatic test_log_pop_same_cycle();
     if (tap.current_ir != IR_REGACC) tap.load_ir(IR_REGACC);
     tap.dr_scan_no_update(tap.regacc_word(1'b1, 1'b1, REG_LOG_POP, 32'h1), TAP_DR_W, shifted);
     gap_read_memory = memory;
-    gap_read_armed = 1'b1;
+    gap_read_armed  = 1'b1;
     submit_ok(run_word(model_enabled_groups(), int'(PROG_UCODE), 0, 1'b0));
     wait_cycles(offset);
     gap_fork_pops(same_lead, setup);
@@ -638,8 +643,8 @@ task automatic test_log_pop_same_cycle();
          records.size() > 0 ? records[0] : 64'h0,
          records.size() > 1 ? records[1] : 64'h0
          ));
-    check(records.size() == 2, $sformatf("offset %0d: %0d pops returned a record", offset,
-                                         records.size()));
+    check(records.size() == 2, $sformatf(
+          "offset %0d: %0d pops returned a record", offset, records.size()));
     model_pop_log(records);
     reg_read(REG_DROP_COUNT, value);
     errors = model_ref.check_log(records, 64'(value), $sformatf("merge offset %0d", offset));

@@ -121,9 +121,8 @@ task automatic test_apply_status();
   wait_completion(50000, entry);
   check(entry.valid && entry.status == ST_OK, $sformatf(
         "apply after the chain fault ended %s", status_name(entry.status)));
-  check(sram_spare_row_en[memory] == 2'b01 && sram_spare_row[memory][0] == ADDR_W'(1),
-        $sformatf("memory %0d spare rows %02b after the apply", memory,
-                  sram_spare_row_en[memory]));
+  check(sram_spare_row_en[memory] == 2'b01 && sram_spare_row[memory][0] == ADDR_W'(1), $sformatf(
+        "memory %0d spare rows %02b after the apply", memory, sram_spare_row_en[memory]));
 endtask
 
 // Cycles with the repair chain shifting
@@ -139,8 +138,17 @@ task automatic repair_expect(input cmd_opcode_e opcode, input logic [7:0] status
   completion_t entry;
   wait_completion(20000, entry);
   check(entry.valid && entry.opcode == opcode && entry.status == status, $sformatf(
-        "%s: record opcode %0d status %s, expected opcode %0d status %s", what, entry.opcode,
-        status_name(entry.status), opcode, status_name(status)));
+        "%s: record opcode %0d status %s, expected opcode %0d status %s",
+        what,
+        entry.opcode,
+        status_name(
+            entry.status
+        ),
+        opcode,
+        status_name(
+            status
+        )
+        ));
 endtask
 
 // repair_busy: low while idle and during a fuse load, high while the chain shifts
@@ -155,8 +163,10 @@ task automatic test_repair_busy();
   // Check the idle level after power-on
   start_count = repair_busy_cycles;
   wait_cycles(100);
-  check(repair_busy_cycles == start_count, $sformatf(
-        "repair_busy high for %0d of 100 idle cycles after power-on", repair_busy_cycles - start_count));
+  check(
+      repair_busy_cycles == start_count, $sformatf(
+      "repair_busy high for %0d of 100 idle cycles after power-on", repair_busy_cycles - start_count
+      ));
   check(!repair_busy, "repair_busy high with the block idle");
 
   // Load an image with no entries, which shifts nothing
@@ -174,16 +184,21 @@ task automatic test_repair_busy();
   shifting = repair_busy_cycles - start_count;
   note($sformatf("repair_busy high for %0d cycles of the apply", shifting));
   check(shifting >= NUM_MEM * REPAIR_W, $sformatf(
-        "repair_busy high for %0d cycles of the apply, the chain holds %0d bits", shifting,
-        NUM_MEM * REPAIR_W));
+        "repair_busy high for %0d cycles of the apply, the chain holds %0d bits",
+        shifting,
+        NUM_MEM * REPAIR_W
+        ));
   check(shifting <= apply_bound + 16, $sformatf(
-        "repair_busy high for %0d cycles of the apply, more than the apply takes (%0d)", shifting,
-        apply_bound));
+        "repair_busy high for %0d cycles of the apply, more than the apply takes (%0d)",
+        shifting,
+        apply_bound
+        ));
 
   // Check the idle level after the apply
   start_count = repair_busy_cycles;
   wait_cycles(100);
-  check(repair_busy_cycles == start_count && !repair_busy, "repair_busy high after the apply ended");
+  check(repair_busy_cycles == start_count && !repair_busy,
+        "repair_busy high after the apply ended");
 endtask
 
 // ABORT during FUSE_LOAD and REPAIR_APPLY posts ABORTED, and the next commands run
@@ -254,8 +269,8 @@ task automatic test_repair_fuse_names();
   repair_expect(CMD_REPAIR_APPLY, ST_OK, "first image apply");
   repair_word_of(first, word);
   check(word == 64'(repair), $sformatf(
-        "memory %0d after the first image: word 0x%014h, expected 0x%014h", first, word,
-        64'(repair)));
+        "memory %0d after the first image: word 0x%014h, expected 0x%014h", first, word, 64'(repair)
+        ));
 
   // Load and apply an image for another memory only
   repair = '0;
@@ -272,9 +287,10 @@ task automatic test_repair_fuse_names();
   check(word == 64'h0, $sformatf(
         "memory %0d not in the second image: word 0x%014h, expected none", first, word));
   repair_word_of(second, word);
-  check(word == 64'(repair), $sformatf(
-        "memory %0d after the second image: word 0x%014h, expected 0x%014h", second, word,
-        64'(repair)));
+  check(
+      word == 64'(repair), $sformatf(
+      "memory %0d after the second image: word 0x%014h, expected 0x%014h", second, word, 64'(repair)
+      ));
 
   // An image with no entries clears every word
   memories.delete();

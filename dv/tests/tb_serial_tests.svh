@@ -69,7 +69,8 @@ endfunction
 function automatic serial_bit_map_t serial_cell_map(input int memory, input int column_address,
                                                     input int bit_index);
   serial_bit_map_t faulty;
-  for (int row = 1; row <= 3; row++) faulty[serial_address(memory, row, column_address)] = bit_index;
+  for (int row = 1; row <= 3; row++)
+  faulty[serial_address(memory, row, column_address)] = bit_index;
   return faulty;
 endfunction
 
@@ -93,8 +94,8 @@ function automatic int serial_check_located(input logic [63:0] records[$], input
     if (!named) begin
       errors++;
       if (errors <= 5) begin
-        $display("%s: %s record blames a good bit: %s", tag, i < records.size() ? "logged" :
-                     "predicted", tb_model_pkg::record_text(keys[i]));
+        $display("%s: %s record blames a good bit: %s", tag,
+                 i < records.size() ? "logged" : "predicted", tb_model_pkg::record_text(keys[i]));
       end
     end
   end
@@ -104,7 +105,7 @@ endfunction
 // Spare pins after a merged apply: exactly the listed spare columns and no spare row
 function automatic int serial_check_spares(input int memory, input int columns[$],
                                            input string tag);
-  int found[$];
+  int found  [$];
   int errors;
   errors = 0;
   for (int s = 0; s < 2; s++) begin
@@ -140,7 +141,8 @@ task automatic test_serial_stuck_sweep();
   int program_select;
   int value_select;
   model_setup();
-  if (!$value$plusargs("PROGRAM=%d", program_select)) program_select = tb_model_pkg::PROGRAM_MARCH_C;
+  if (!$value$plusargs("PROGRAM=%d", program_select))
+    program_select = tb_model_pkg::PROGRAM_MARCH_C;
   if (!$value$plusargs("VALUE=%d", value_select)) value_select = -1;
   serial_sweep_lanes(lanes);
   if (lanes.size() == 0) return;
@@ -154,8 +156,13 @@ task automatic test_serial_stuck_sweep();
       serial_bit_map_t none;
       int columns[int][$];
       string tag;
-      tag = $sformatf("sweep program %0d stuck-at-%0d bits %0d and %0d+W/2", program_select, value,
-                      offset, offset);
+      tag = $sformatf(
+          "sweep program %0d stuck-at-%0d bits %0d and %0d+W/2",
+          program_select,
+          value,
+          offset,
+          offset
+      );
       note(tag);
       tb_fault_pkg::fault_clear();
       foreach (lanes[i]) begin
@@ -185,9 +192,10 @@ task automatic test_serial_stuck_sweep();
         check(serial_check_located(model_records, m, faulty[m], second_faulty[m], tag) == 0,
               $sformatf("%s: memory %0d logged a good bit as located", tag, m));
         if (columns[m].size() != 0) begin
-          check(serial_repairable_verdict(model_ref.verdict[m]), $sformatf(
-                "%s: memory %0d model verdict %0d, expected repairable", tag, m,
-                model_ref.verdict[m]));
+          check(
+              serial_repairable_verdict(model_ref.verdict[m]), $sformatf(
+              "%s: memory %0d model verdict %0d, expected repairable", tag, m, model_ref.verdict[m]
+              ));
         end
       end
 
@@ -234,7 +242,8 @@ task automatic test_serial_mid_word();
       foreach (lanes[i]) begin
         int m;
         m = lanes[i];
-        check(model_ref.failed[m], $sformatf("%s: the model misses the faults of memory %0d", tag, m));
+        check(model_ref.failed[m], $sformatf("%s: the model misses the faults of memory %0d", tag, m
+              ));
         check(serial_check_located(model_records, m, faulty[m], none, tag) == 0, $sformatf(
               "%s: memory %0d logged a good bit as located", tag, m));
       end
@@ -254,10 +263,10 @@ task automatic test_serial_two_faults();
   serial_sweep_lanes(lanes);
   if (lanes.size() < 2) return;
   narrow = lanes[0];
-  wide = lanes[1];
+  wide   = lanes[1];
 
   // Pairs at one address each: low bit, its value, high bit, its value
-  pairs = '{'{5, 1, 10, 1}, '{5, 0, 10, 1}, '{5, 1, 10, 0}};
+  pairs  = '{'{5, 1, 10, 1}, '{5, 0, 10, 1}, '{5, 1, 10, 0}};
   model_only_lanes('{wide});
   for (int program_select = 1; program_select <= 2; program_select++) begin
     string tag;
@@ -304,7 +313,7 @@ endtask
 
 // One stuck cell fills few log entries: suspect records of a pass merge
 task automatic test_serial_log_volume();
-  int lanes[$];
+  int lanes [$];
   int wide;
   int reads;
   int keys;
@@ -347,7 +356,7 @@ task automatic test_serial_coupling();
   foreach (lanes[i]) begin
     int m;
     int top;
-    m = lanes[i];
+    m   = lanes[i];
     top = model_ref.width[m] - 1;
     tb_fault_pkg::fault_add(tb_fault_pkg::fault_coupling(
                             tb_fault_pkg::FAULT_CF_STATE, m, 2, 1, 1'b1, 2, top - 1, 1'b1));
@@ -360,8 +369,13 @@ task automatic test_serial_coupling();
     model_run(model_enabled_groups(), program_select, 0, 1'b1, READOUT_STREAM);
     model_check($sformatf("coupling program %0d", program_select));
     foreach (lanes[i]) begin
-      note($sformatf("coupling program %0d: memory %0d verdict %0d, model %0d", program_select,
-                     lanes[i], model_verdicts[lanes[i]], model_ref.verdict[lanes[i]]));
+      note($sformatf(
+           "coupling program %0d: memory %0d verdict %0d, model %0d",
+           program_select,
+           lanes[i],
+           model_verdicts[lanes[i]],
+           model_ref.verdict[lanes[i]]
+           ));
     end
   end
 endtask
@@ -403,7 +417,7 @@ task automatic test_serial_same_direction();
   serial_sweep_lanes(lanes);
   if (lanes.size() < 2) return;
   narrow = lanes[0];
-  wide = lanes[1];
+  wide   = lanes[1];
 
   // Every element shifts left: only the entry-bit fault is located
   model_only_lanes(lanes);
@@ -466,7 +480,7 @@ endtask
 
 // A stuck column of a serial lane: one spare column, and a passing run after the merged apply
 task automatic test_serial_column_repair();
-  int lanes[$];
+  int lanes  [$];
   int wide;
   int column;
   model_setup();
@@ -517,7 +531,7 @@ task automatic test_serial_parallel_mix();
   end
 
   // The serial and parallel groups overlap in time
-  serial_seen = 1'b0;
+  serial_seen   = 1'b0;
   parallel_seen = 1'b0;
   for (int m = 0; m < NUM_MEM; m++) begin
     tb_fault_pkg::tb_sram_monitor monitor;
@@ -528,14 +542,16 @@ task automatic test_serial_parallel_mix();
       if (!serial_seen || monitor.last_cycle > serial_last) serial_last = monitor.last_cycle;
       serial_seen = 1'b1;
     end else begin
-      if (!parallel_seen || monitor.first_cycle < parallel_first) parallel_first = monitor.first_cycle;
+      if (!parallel_seen || monitor.first_cycle < parallel_first)
+        parallel_first = monitor.first_cycle;
       if (!parallel_seen || monitor.last_cycle > parallel_last) parallel_last = monitor.last_cycle;
       parallel_seen = 1'b1;
     end
   end
-  check(serial_seen && parallel_seen && serial_first <= parallel_last &&
+  check(
+      serial_seen && parallel_seen && serial_first <= parallel_last &&
             parallel_first <= serial_last,
-        "serial and parallel: the groups did not run at once");
+      "serial and parallel: the groups did not run at once");
 endtask
 
 // Dispatch, one process per test

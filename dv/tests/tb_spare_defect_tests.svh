@@ -78,11 +78,21 @@ task automatic gap_check_image(input int memory, input repair_t active, input st
   mask_b = {6'h3F, 1'b1, {12{active.col1_en}}, 1'b1, {12{active.col0_en}}};
   check((words[1] & mask_a) == (word_a & mask_a) && (words[2] & mask_b) == (word_b & mask_b),
         $sformatf(
-        "%s: image entry words 0x%08h 0x%08h, expected 0x%08h 0x%08h", what, words[1], words[2],
-        word_a, word_b));
+        "%s: image entry words 0x%08h 0x%08h, expected 0x%08h 0x%08h",
+        what,
+        words[1],
+        words[2],
+        word_a,
+        word_b
+        ));
   check(words[3] == 32'(model_ref.defect_flags(memory)), $sformatf(
-        "%s: image flag word 0x%08h, model flags 0x%0h", what, words[3], model_ref.defect_flags(
-        memory)));
+        "%s: image flag word 0x%08h, model flags 0x%0h",
+        what,
+        words[3],
+        model_ref.defect_flags(
+            memory
+        )
+        ));
   crc = 32'hFFFF_FFFF;
   for (int index = 0; index < 4; index++) crc = crc32_word(crc, words[index]);
   check(words[4] == ~crc, $sformatf("%s: image CRC 0x%08h, expected 0x%08h", what, words[4], ~crc));
@@ -124,8 +134,10 @@ task automatic gap_defect_first_run(input int memory, input int bad_column, inpu
   expected.col1 = PHYS_COL_W'(bad_column);
   gap_read_repair(memory, merged);
   check(gap_same_spares(merged, expected), $sformatf(
-        "repair word 0x%014h after the merge, expected column %0d on spare column 1 alone", merged,
-        bad_column));
+        "repair word 0x%014h after the merge, expected column %0d on spare column 1 alone",
+        merged,
+        bad_column
+        ));
   check(gap_pins_match(memory, merged), "spare pins differ from REPAIR after the merge");
   gap_check_image(memory, merged, "image after run 1", image);
 endtask
@@ -191,10 +203,14 @@ task automatic test_defect_rerun(input bit soft_reset);
   tb_fault_pkg::fault_clear_memory(memory);
   model_stuck_column(memory, bad_column, 1'b1);
   gap_stuck_spare_column(memory, 0, bad_row, 1'b0);
-  model_stuck(memory, (row_a << MEM_TABLE[memory].mux_log2) + new_column % (1 << MEM_TABLE[memory]
-              .mux_log2), new_column >> MEM_TABLE[memory].mux_log2, 1'b0);
-  model_stuck(memory, (row_b << MEM_TABLE[memory].mux_log2) + new_column % (1 << MEM_TABLE[memory]
-              .mux_log2), new_column >> MEM_TABLE[memory].mux_log2, 1'b1);
+  model_stuck(
+      memory,
+      (row_a << MEM_TABLE[memory].mux_log2) + new_column % (1 << MEM_TABLE[memory].mux_log2),
+      new_column >> MEM_TABLE[memory].mux_log2, 1'b0);
+  model_stuck(
+      memory,
+      (row_b << MEM_TABLE[memory].mux_log2) + new_column % (1 << MEM_TABLE[memory].mux_log2),
+      new_column >> MEM_TABLE[memory].mux_log2, 1'b1);
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
   model_check("defect run 3");
   check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_REPAIRABLE, $sformatf(
@@ -204,9 +220,10 @@ task automatic test_defect_rerun(input bit soft_reset);
   check(!word.col0_en, $sformatf("flagged spare column 0 enabled on column %0d", word.col0));
   check(word.col1_en && word.col1 == PHYS_COL_W'(bad_column), $sformatf(
         "spare column 1 lost column %0d: 0x%014h", bad_column, word));
-  check(word.row0_en && word.row1_en && ((word.row0 == ADDR_W'(row_a) && word.row1 == ADDR_W'(row_b)
-        ) || (word.row0 == ADDR_W'(row_b) && word.row1 == ADDR_W'(row_a))), $sformatf(
-        "spare rows 0x%014h, expected rows %0d and %0d", word, row_a, row_b));
+  check(
+      word.row0_en && word.row1_en && ((word.row0 == ADDR_W'(row_a) && word.row1 == ADDR_W'(row_b)
+        ) || (word.row0 == ADDR_W'(row_b) && word.row1 == ADDR_W'(row_a))),
+      $sformatf("spare rows 0x%014h, expected rows %0d and %0d", word, row_a, row_b));
   check(gap_pins_match(memory, word), "spare pins differ from REPAIR after the second merge");
   gap_check_image(memory, word, "image after run 3", image);
 
@@ -300,17 +317,19 @@ task automatic test_defect_power_on();
   check(!gap_watch_seen, "the flagged spare column was enabled during the power-on sequence");
   for (int index = 0; index < 4; index++) begin
     pop_completion(entry);
-    check(entry.valid && entry.source == SRC_AUTO && entry.opcode == steps[index] &&
-              entry.status == ST_OK, $sformatf(
-          "power-on step %0d: valid %0b source %0d opcode %0d %s",
-          index,
-          entry.valid,
-          entry.source,
-          entry.opcode,
-          status_name(
-              entry.status
-          )
-          ));
+    check(
+        entry.valid && entry.source == SRC_AUTO && entry.opcode == steps[index] &&
+              entry.status == ST_OK,
+        $sformatf(
+        "power-on step %0d: valid %0b source %0d opcode %0d %s",
+        index,
+        entry.valid,
+        entry.source,
+        entry.opcode,
+        status_name(
+            entry.status
+        )
+        ));
   end
 
   // The flags come back from the image, the column stays on spare column 1

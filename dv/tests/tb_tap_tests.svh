@@ -449,7 +449,7 @@ function automatic gap_tap_state_e gap_next_state(input gap_tap_state_e state, i
   endcase
 endfunction
 
-gap_tap_state_e gap_tap_state = GAP_RESET;
+gap_tap_state_e  gap_tap_state = GAP_RESET;
 longint unsigned gap_capture_cycle = 0;
 
 always @(posedge tck or negedge trst_n) begin
@@ -548,8 +548,11 @@ task automatic test_tap_reject_time();
     if (tap.last_polls == 1) break;
   end
   check(tap.last_polls == 1, "no idle time lets the first poll see the response");
-  note($sformatf("first poll after %0d idle TCK cycles, TCK half period %0.1f ns", tap.poll_idle,
-                 tap.half_period));
+  note($sformatf(
+       "first poll after %0d idle TCK cycles, TCK half period %0.1f ns",
+       tap.poll_idle,
+       tap.half_period
+       ));
   reg_write(REG_ERROR, 32'h0);
 
   // Opcodes
