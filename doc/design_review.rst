@@ -27,49 +27,49 @@ First review
      - high
      - Records merge only when every field but the repeat count is equal, and the log is
        compared as a multiset.
-     - ``f1_readout_timing``
+     - ``log_readout_timing``
    * - F2
      - A one-deep wide register dropped records of a wordline fault while the log was
        empty.
      - high
      - Lane queues keep each failing read with its full mismatch vector, and a read stays
        at the queue head while its records drain, so the group holds.
-     - ``f2_wordline_hold``
+     - ``log_wordline_hold``
    * - F3
      - A two-dimensional group counter revisited addresses of shallower memories or
        inflated test time.
      - high
      - One linear step counter per group and per-lane address counters that move only on
        the lane's active steps.
-     - ``f3_depth_mix``, ``f3_mux_mix``
+     - ``group_depth_mix``, ``group_mux_mix``
    * - F4
      - Configuration was unlocked while the last command ran.
      - medium
      - Lock from acceptance until the last queued or running command ends.
-     - ``f4_lock``
+     - ``register_lock``
    * - F5
      - Backgrounds ignored the column-mux position.
      - medium
      - Backgrounds are defined on the row parity and the physical column parity.
-     - ``f5_background_pattern``
+     - ``background_pattern``
    * - F6
      - A merge racing a pop lost or misdirected a repeat count.
      - high
      - A hit on an entry that left the log is appended instead, and a pop in the cycle of
        an increment returns the incremented count.
-     - ``f6_merge_pop_race``, unit test ``ora_log``, ``make formal``
+     - ``log_merge_pop_race``, unit test ``ora_log``, ``make formal``
    * - F7
      - A full completion-status FIFO broke the status and 64-cycle rules.
      - medium
      - A command is accepted only with a reserved status entry. A rejection is reported on
        the access itself and in the error register.
-     - ``f7_status_full``
+     - ``completion_fifo_full``
    * - F8
      - One shared holding register tore records between APB and TAP readers.
      - medium
      - Separate holding registers per source, loaded only by that source's pop. A TAP
        reset leaves the core-side register intact.
-     - ``f8_holding_registers``
+     - ``log_holding_registers``
    * - F9
      - A shared analysis store overflowed when many memories failed.
      - high
@@ -95,14 +95,14 @@ First review
      - Conservation was stated in events while one event makes many records.
      - medium
      - Conservation is stated in failing observations.
-     - ``f12_stuck_column_overflow``, ``make formal``
+     - ``log_stuck_column_overflow``, ``make formal``
    * - F13
      - Lane weights changed during a run unbalanced the token pool.
      - medium
      - Configuration is locked and each group's cost is latched at admission.
-     - ``f13_weight_budget``, ``admit_budget_eight`` and ``admit_budget_random`` (group
-       costs past the budget), ``f4_lock``, the budget proof of ``make formal`` and the token
-       assertion of the scheduler checker in every top-level run
+     - ``budget_weight_lock``, ``admit_budget_eight`` and ``admit_budget_random`` (group
+       costs past the budget), ``register_lock``, the budget proof of ``make formal`` and the
+       token assertion of the scheduler checker in every top-level run
    * - F14
      - The test-time rule did not say where a group's time starts and ends.
      - low
@@ -157,14 +157,14 @@ Second review
      - high
      - A bit-index background, and DiagRSMarch repeats a pass with it for each of eight
        selects.
-     - ``s5_intra_word``
+     - ``intra_word_faults``
    * - S6
      - With TCK stopped at power-on, the TAP was never reset and could send a random
        request.
      - high
      - The TAP state, instruction and request flops are reset asynchronously by
        ``trst_n``, and the core discards a request level present when its reset ends.
-     - ``s6_tck_stopped``, ``tap_reset_reject`` and ``reset_mid_command`` (core reset with
+     - ``tap_tck_stopped``, ``tap_reset_reject`` and ``reset_mid_command`` (core reset with
        a TAP request on its way)
    * - S7
      - The fail arbiter was 144 bits wide whatever the lanes, and the comparator lanes held

@@ -1368,7 +1368,7 @@ exercises the case, where there is one.
        sequence
      - ``LOCKED``, register unchanged
      - Register map
-     - ``f4_lock``
+     - ``register_lock``
    * - ``ERROR`` cleared and a new error
      - Applied in the order of their accesses
      - Register map
@@ -1388,7 +1388,7 @@ exercises the case, where there is one.
    * - A command write while the queue or the completion-status FIFO is full
      - ``QUEUE_FULL``
      - Commands
-     - ``f7_status_full``, ``meet_command_queue``
+     - ``completion_fifo_full``, ``meet_command_queue``
    * - A command write during the power-on sequence
      - The steps hold queue and completion-status entries like commands
      - Power-on sequence
@@ -1404,7 +1404,7 @@ exercises the case, where there is one.
    * - ``ABORT`` against a running command with commands queued
      - All post ``ABORTED`` in sequence order
      - Commands
-     - ``abort_run``, ``f7_status_full``
+     - ``abort_run``, ``completion_fifo_full``
    * - ``ABORT`` in the cycle a command ends
      - The command posts its own status, and the queue is flushed
      - Commands
@@ -1468,7 +1468,7 @@ exercises the case, where there is one.
    * - ``LOG_POP`` with the stream enabled, or with the log empty
      - Nothing, or ``LOG_VALID`` cleared with ``LOG_LO`` and ``LOG_HI`` kept
      - Reading the log
-     - ``f8_holding_registers``, ``meet_stream_pops``, ``meet_stream_switch``
+     - ``log_holding_registers``, ``meet_stream_pops``, ``meet_stream_switch``
    * - ``CTRL[0]`` cleared while a record waits on the stream
      - The record is still offered until taken, and pops take the next head
      - Reading the log
@@ -1484,11 +1484,11 @@ exercises the case, where there is one.
    * - A record merges into the head as it is popped or streamed
      - The popped record carries the incremented count
      - Reading the log
-     - ``f6_merge_pop_race``
+     - ``log_merge_pop_race``
    * - A record's key matches an entry that leaves the log before the merge lands
      - The record is appended as a new entry
      - Fail records
-     - ``f6_merge_pop_race``
+     - ``log_merge_pop_race``
    * - Two records of one key back to back
      - The second merges into the first
      - Fail records
@@ -1524,7 +1524,7 @@ exercises the case, where there is one.
    * - TAP reset after a TAP ``LOG_POP``
      - The record stays in the TAP holding register
      - Reading the log
-     - ``f8_holding_registers``
+     - ``log_holding_registers``
    * - Five TMS ones during a ``REGACC`` shift
      - No access is sent, because fewer than 46 bits were shifted
      - TAP

@@ -101,8 +101,8 @@ Targets
        (analysis alone, two seeds), ``store_limit_boundary``, ``store_limit_random``
      - ``many``, ``unit_bira``, ``mixed``
    * - Test time: model count plus at most 2 cycles per element boundary per group
-     - ``test_time``, and the fault-free runs of ``march_c_clean``, ``f3_depth_mix``,
-       ``f3_mux_mix``, ``serial_march`` and ``pause_step_advance``
+     - ``test_time``, and the fault-free runs of ``march_c_clean``, ``group_depth_mix``,
+       ``group_mux_mix``, ``serial_march`` and ``pause_step_advance``
      - ``mixed``, ``corner``, ``many``
    * - Bad commands: error status within 64 cycles
      - ``cmd_malformed``, ``tap_reject_time``, ``error_register``, proof ``rl_reject``
@@ -118,12 +118,12 @@ Invariants
    * - Invariant
      - Tests
    * - Every element visits each address of every memory exactly once, in its order
-     - ``rl_sched_checker``, ``f3_depth_mix``, ``f3_mux_mix``, ``ucode_orders``,
+     - ``rl_sched_checker``, ``group_depth_mix``, ``group_mux_mix``, ``ucode_orders``,
        ``ucode_either_orders``, ``dr_last_down``, proofs ``rl_sched_lane`` and
        ``rl_sched_budget`` ``visits``
    * - No fail record is lost or duplicated, overflow sets a sticky flag and counts drops
-     - ``rl_ora_log_checker``, ``rl_ora_checker``, ``f1_readout_timing``,
-       ``f2_wordline_hold``, ``f6_merge_pop_race``, ``f12_stuck_column_overflow``,
+     - ``rl_ora_log_checker``, ``rl_ora_checker``, ``log_readout_timing``,
+       ``log_wordline_hold``, ``log_merge_pop_race``, ``log_stuck_column_overflow``,
        ``log_pop_same_cycle``, ``log_repeat_saturate``, ``log_hold_release``,
        ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, unit test
        ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and ``rl_ora_retest``
@@ -132,8 +132,8 @@ Invariants
        ``rl_sched_budget`` ``budget``
    * - Every command ends in a status within a fixed bound
      - ``rl_access_checker``, ``rl_tap_checker``, ``abort_run``, ``abort_race``,
-       ``watchdog_timeout``, ``f4_lock``, ``f7_status_full``, ``repair_abort``, proof
-       ``rl_completion``
+       ``watchdog_timeout``, ``register_lock``, ``completion_fifo_full``, ``repair_abort``,
+       proof ``rl_completion``
 
 Corner cases and bad input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -147,9 +147,9 @@ Corner cases and bad input
    * - A double read at the last address in down order
      - ``dr_last_down``
    * - A 4-word memory grouped with a 16K-word one
-     - ``f3_depth_mix`` and ``test_time`` on ``corner``
+     - ``group_depth_mix`` and ``test_time`` on ``corner``
    * - Fail-log overflow under a stuck column
-     - ``f12_stuck_column_overflow``
+     - ``log_stuck_column_overflow``
    * - A fault that fails only on retest
      - ``retest_only``
    * - A fuse image with a CRC error merged with new repairs
@@ -167,7 +167,7 @@ Corner cases and bad input
        ``reset_mid_command``, ``soft_reset``
    * - TAP reset during a run or a TAP access
      - ``tap_reset_run``, ``tap_reset_handshake``, ``tap_reset_reject``,
-       ``s6_tck_stopped``
+       ``tap_tck_stopped``
 
 Resets
 ~~~~~~
@@ -178,7 +178,7 @@ reset value of every register and the idle outputs, and then runs March C-.
 ``reset_mid_command`` asserts it in a fuse read, in a chain shift, with a TAP access on its
 way into the core and with an APB transfer waiting. ``tap_reset_run``,
 ``tap_reset_handshake`` and ``tap_reset_reject`` assert the TAP reset alone during a run and
-at many points of a TAP access, and ``s6_tck_stopped`` powers on with TCK stopped and the
+at many points of a TAP access, and ``tap_tck_stopped`` powers on with TCK stopped and the
 TAP held in reset. ``soft_reset`` covers the soft reset command.
 
 Meeting points
@@ -324,13 +324,13 @@ Units and features
      - Tests
    * - Registers and build parameters
      - ``reg_reset``, ``reg_access``, ``reg_strobe``, ``reg_pprot``, ``reg_unmapped``,
-       ``build_features``, ``f8_holding_registers``, ``error_register``
+       ``build_features``, ``log_holding_registers``, ``error_register``
    * - TAP
      - ``tap_idcode_bypass``, ``tap_regacc``, each also on a row with its own TCK
        (``+TCK_NS``)
    * - March programs and fault models
      - ``march_c_clean``, ``march_faults``, ``ucode_orders``, ``ucode_either_orders``,
-       ``pause_step_advance``, ``f5_background_pattern``, ``s5_intra_word``
+       ``pause_step_advance``, ``background_pattern``, ``intra_word_faults``
    * - Serial collar and fault location
      - ``serial_march``, ``serial_stuck_sweep``, ``serial_mid_word``, ``serial_two_faults``,
        ``serial_log_volume``, ``serial_coupling``, ``serial_intermittent``,

@@ -224,7 +224,7 @@ task automatic check_locked(input string when);
   note($sformatf("%s: %0d locked registers checked", when, locked));
 endtask
 
-task automatic test_f4_lock();
+task automatic test_register_lock();
   logic [31:0] value;
   bit error;
   int unsigned cycles;
@@ -277,7 +277,7 @@ task automatic test_f4_lock();
   reg_expect(REG_STATUS, 32'h0, 32'h10, "lock after the power-on sequence");
 endtask
 
-task automatic test_f7_status_full();
+task automatic test_completion_fifo_full();
   logic [31:0] value;
   bit error;
   int unsigned cycles;
@@ -514,20 +514,20 @@ initial begin : run_cmd_malformed
   end
 end
 
-initial begin : run_f4_lock
+initial begin : run_register_lock
   wait (dispatch_ready);
-  if (test_name == "f4_lock") begin
+  if (test_name == "register_lock") begin
     dispatch_count++;
-    test_f4_lock();
+    test_register_lock();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f7_status_full
+initial begin : run_completion_fifo_full
   wait (dispatch_ready);
-  if (test_name == "f7_status_full") begin
+  if (test_name == "completion_fifo_full") begin
     dispatch_count++;
-    test_f7_status_full();
+    test_completion_fifo_full();
     dispatch_done = 1'b1;
   end
 end

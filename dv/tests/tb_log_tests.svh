@@ -1,7 +1,7 @@
 // Fail log and stream tests
 
-// F1: the same faults read three ways give the same multiset
-task automatic test_model_f1_readout_timing();
+// The same faults read three ways give the same multiset
+task automatic test_model_log_readout_timing();
   int memory;
   model_setup();
   memory = -1;
@@ -17,13 +17,13 @@ task automatic test_model_f1_readout_timing();
               mode == 0 ? READOUT_STREAM : (mode == 1 ? READOUT_STREAM_RANDOM : READOUT_AFTER_RUN));
     model_check(
         $sformatf(
-        "f1 readout %s", mode == 0 ? "stream ready" : (mode == 1 ? "stream random" : "after run")));
-    check(model_dropped == 0, $sformatf("f1: %0d observations dropped", model_dropped));
+        "readout %s", mode == 0 ? "stream ready" : (mode == 1 ? "stream random" : "after run")));
+    check(model_dropped == 0, $sformatf("readout: %0d observations dropped", model_dropped));
   end
 endtask
 
-// F2: an open wordline on the widest memory under hold-on-full loses nothing
-task automatic test_model_f2_wordline_hold();
+// An open wordline on the widest memory under hold-on-full loses nothing
+task automatic test_model_log_wordline_hold();
   int memory;
   int best;
   model_setup();
@@ -38,7 +38,7 @@ task automatic test_model_f2_wordline_hold();
     end
   end
   note($sformatf(
-       "f2: memory %0d, %0d bits, mux %0d",
+       "wordline: memory %0d, %0d bits, mux %0d",
        memory,
        model_ref.width[memory],
        1 << model_ref.mux_log2[memory]
@@ -46,13 +46,13 @@ task automatic test_model_f2_wordline_hold();
   model_only_lanes('{memory});
   model_stuck_row(memory, 1, 1'b1);
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
-  model_check("f2_wordline_hold");
-  check(model_dropped == 0, $sformatf("f2: %0d observations dropped", model_dropped));
+  model_check("log_wordline_hold");
+  check(model_dropped == 0, $sformatf("wordline: %0d observations dropped", model_dropped));
 endtask
 
-// F6: merges race stream pops. A run fills the stalled log, and a second identical run
+// Merges race stream pops. A run fills the stalled log, and a second identical run
 // merges into it while the stream is released at a different cycle each time.
-task automatic test_model_f6_merge_pop_race();
+task automatic test_model_log_merge_pop_race();
   model_element_t elements[$];
   int memory;
   int unsigned first_run[longint unsigned];
@@ -83,7 +83,7 @@ task automatic test_model_f6_merge_pop_race();
     repeat (offset + 6) @(posedge clk);
     sink.set_ready();
     wait_completion(200000, entry);
-    check(entry.valid && entry.status == int'(ST_OK), "f6: second run did not end OK");
+    check(entry.valid && entry.status == int'(ST_OK), "merge race: second run did not end OK");
     model_drain_stream(20000);
     reg_read(REG_DROP_COUNT, value);
     foreach (first_run[key]) begin
@@ -91,9 +91,10 @@ task automatic test_model_f6_merge_pop_race();
       else model_ref.expected[key] = first_run[key];
     end
     model_ref.observations += first_observations;
-    errors = model_ref.check_log(sink.records, 64'(value), $sformatf("f6 offset %0d", offset));
+    errors =
+        model_ref.check_log(sink.records, 64'(value), $sformatf("merge race offset %0d", offset));
     note($sformatf(
-         "f6 offset %0d: %0d records, %0d observations, %0d dropped, %0d differences",
+         "merge race offset %0d: %0d records, %0d observations, %0d dropped, %0d differences",
          offset,
          sink.records.size(),
          model_ref.observations,
@@ -101,12 +102,12 @@ task automatic test_model_f6_merge_pop_race();
          errors
          ));
     check(errors == 0 && value == 0, $sformatf(
-          "f6 offset %0d: %0d differences, %0d dropped", offset, errors, value));
+          "merge race offset %0d: %0d differences, %0d dropped", offset, errors, value));
   end
 endtask
 
-// F12: a stuck column overflows the log under the drop policy, and observations balance
-task automatic test_model_f12_stuck_column_overflow();
+// A stuck column overflows the log under the drop policy, and observations balance
+task automatic test_model_log_stuck_column_overflow();
   int memory;
   model_setup();
   memory = -1;
@@ -119,12 +120,12 @@ task automatic test_model_f12_stuck_column_overflow();
   model_stuck_column(memory, 1, 1'b1);
   model_stuck_column(memory, 2, 1'b0);
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b0, READOUT_AFTER_RUN);
-  model_check("f12_stuck_column_overflow");
-  check(model_dropped > 0, "f12: the log never overflowed");
+  model_check("log_stuck_column_overflow");
+  check(model_dropped > 0, "overflow: the log never overflowed");
 endtask
 
 // Separate holding registers for APB and TAP
-task automatic test_f8_holding_registers();
+task automatic test_log_holding_registers();
   logic [31:0] value;
   logic [31:0] low;
   logic [31:0] high;
@@ -624,47 +625,47 @@ task automatic test_log_hold_space();
 endtask
 
 // Dispatch, one process per test
-initial begin : run_f1_readout_timing
+initial begin : run_log_readout_timing
   wait (dispatch_ready);
-  if (test_name == "f1_readout_timing") begin
+  if (test_name == "log_readout_timing") begin
     dispatch_count++;
-    test_model_f1_readout_timing();
+    test_model_log_readout_timing();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f2_wordline_hold
+initial begin : run_log_wordline_hold
   wait (dispatch_ready);
-  if (test_name == "f2_wordline_hold") begin
+  if (test_name == "log_wordline_hold") begin
     dispatch_count++;
-    test_model_f2_wordline_hold();
+    test_model_log_wordline_hold();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f6_merge_pop_race
+initial begin : run_log_merge_pop_race
   wait (dispatch_ready);
-  if (test_name == "f6_merge_pop_race") begin
+  if (test_name == "log_merge_pop_race") begin
     dispatch_count++;
-    test_model_f6_merge_pop_race();
+    test_model_log_merge_pop_race();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f12_stuck_column_overflow
+initial begin : run_log_stuck_column_overflow
   wait (dispatch_ready);
-  if (test_name == "f12_stuck_column_overflow") begin
+  if (test_name == "log_stuck_column_overflow") begin
     dispatch_count++;
-    test_model_f12_stuck_column_overflow();
+    test_model_log_stuck_column_overflow();
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f8_holding_registers
+initial begin : run_log_holding_registers
   wait (dispatch_ready);
-  if (test_name == "f8_holding_registers") begin
+  if (test_name == "log_holding_registers") begin
     dispatch_count++;
-    test_f8_holding_registers();
+    test_log_holding_registers();
     dispatch_done = 1'b1;
   end
 end

@@ -119,8 +119,8 @@ task automatic test_pause_step_advance();
   end
 endtask
 
-// F5: the written word of every background matches the physical pattern
-task automatic test_model_f5_background_pattern();
+// The written word of every background matches the physical pattern
+task automatic test_model_background_pattern();
   model_element_t elements[$];
   int memories[$];
   model_setup();
@@ -139,14 +139,14 @@ task automatic test_model_f5_background_pattern();
       model_load_ucode(elements);
       foreach (memories[i]) tb_fault_pkg::pattern_check(memories[i], 1'b1, background, select);
       model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_UCODE, 0, 1'b1, READOUT_STREAM);
-      model_check($sformatf("f5 background %0d select %0d", background, select));
+      model_check($sformatf("background %0d select %0d", background, select));
       foreach (memories[i]) begin
         tb_fault_pkg::tb_sram_monitor monitor;
         monitor = tb_fault_pkg::sram_monitor[memories[i]];
         check(
             monitor.pattern_writes == 3 * model_ref.depth[memories[i]] && monitor.pattern_errors == 0,
             $sformatf(
-            "f5: memory %0d background %0d: %0d writes, %0d off pattern %s",
+            "pattern: memory %0d background %0d: %0d writes, %0d off pattern %s",
             memories[i],
             background,
             monitor.pattern_writes,
@@ -184,7 +184,7 @@ task automatic test_model_dr_last_down();
 endtask
 
 // DRDF and intra-word read disturb: DiagRSMarch finds them, March C- does not
-task automatic test_model_s5_intra_word();
+task automatic test_model_intra_word_faults();
   int memories[$];
   model_setup();
   for (int m = 0; m < NUM_MEM; m++) begin
@@ -228,13 +228,13 @@ task automatic test_model_s5_intra_word();
   end
   model_only_lanes(memories);
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
-  model_check("s5 march_c");
-  check(model_ref.observations == 0, "s5: March C- was expected to miss every fault");
+  model_check("intra-word march_c");
+  check(model_ref.observations == 0, "intra-word: March C- was expected to miss every fault");
   model_run(model_enabled_groups(), tb_model_pkg::PROGRAM_DIAG_RS, 0, 1'b1, READOUT_STREAM);
-  model_check("s5 diag_rs");
+  model_check("intra-word diag_rs");
   foreach (memories[i]) begin
     check(model_ref.failed[memories[i]], $sformatf(
-          "s5: DiagRSMarch misses the fault of memory %0d in the model", memories[i]));
+          "intra-word: DiagRSMarch misses the fault of memory %0d in the model", memories[i]));
   end
 endtask
 
@@ -284,11 +284,11 @@ initial begin : run_pause_step_advance
   end
 end
 
-initial begin : run_f5_background_pattern
+initial begin : run_background_pattern
   wait (dispatch_ready);
-  if (test_name == "f5_background_pattern") begin
+  if (test_name == "background_pattern") begin
     dispatch_count++;
-    test_model_f5_background_pattern();
+    test_model_background_pattern();
     dispatch_done = 1'b1;
   end
 end
@@ -302,11 +302,11 @@ initial begin : run_dr_last_down
   end
 end
 
-initial begin : run_s5_intra_word
+initial begin : run_intra_word_faults
   wait (dispatch_ready);
-  if (test_name == "s5_intra_word") begin
+  if (test_name == "intra_word_faults") begin
     dispatch_count++;
-    test_model_s5_intra_word();
+    test_model_intra_word_faults();
     dispatch_done = 1'b1;
   end
 end

@@ -15,8 +15,8 @@ task automatic test_model_test_time();
   model_check("test_time ucode", 1'b1, 1'b1);
 endtask
 
-// F3: mixed depths and mux factors in fast-row and complement order
-task automatic test_model_f3_mix(input bit by_depth);
+// Mixed depths and mux factors in fast-row and complement order
+task automatic test_model_group_mix(input bit by_depth);
   model_element_t elements[$];
   int errors;
   int group;
@@ -50,7 +50,7 @@ task automatic test_model_f3_mix(input bit by_depth);
       group   = g;
     end
   end
-  note($sformatf("f3: group %0d", group));
+  note($sformatf("mix: group %0d", group));
   elements.delete();
   elements.push_back(model_element(2, 1, 1, 0, '{3}));
   elements.push_back(model_element(0, 1, 1, 0, '{1, 4}));
@@ -61,17 +61,17 @@ task automatic test_model_f3_mix(input bit by_depth);
   model_load_ucode(elements);
   for (int m = 0; m < NUM_MEM; m++) model_trace_enable(m, model_ref.lane_group[m] == group);
   model_run(NUM_GROUP'(1) << group, tb_model_pkg::PROGRAM_UCODE, 0, 1'b1, READOUT_STREAM);
-  model_check(by_depth ? "f3_depth_mix" : "f3_mux_mix", 1'b1, 1'b1);
+  model_check(by_depth ? "group_depth_mix" : "group_mux_mix", 1'b1, 1'b1);
   for (int m = 0; m < NUM_MEM; m++) begin
     if (model_ref.lane_group[m] != group || !model_ref.lane_enable[m]) continue;
     errors = model_check_trace(m, "f3");
     note($sformatf(
-         "f3: memory %0d, %0d accesses traced, %0d out of order or repeated",
+         "mix: memory %0d, %0d accesses traced, %0d out of order or repeated",
          m,
          tb_fault_pkg::sram_monitor[m].trace_address.size(),
          errors
          ));
-    check(errors == 0, $sformatf("f3: memory %0d does not visit each address once in order", m));
+    check(errors == 0, $sformatf("mix: memory %0d does not visit each address once in order", m));
     model_trace_enable(m, 1'b0);
   end
 endtask
@@ -299,7 +299,7 @@ task automatic set_group_cost(input int group, input int cost);
   memory = first_memory_of(group);
   weight = cost - (model_ref.group_cost(group) - model_ref.lane_weight[memory]);
   check(weight >= 1 && weight < (1 << WEIGHT_W), $sformatf(
-        "f13: group %0d cannot cost %0d tokens", group, cost));
+        "weights: group %0d cannot cost %0d tokens", group, cost));
   model_write_lane(memory, group, 1'b1, weight);
 endtask
 
@@ -340,16 +340,18 @@ task automatic expect_locked_write(input logic [APB_ADDR_W-1:0] address, input l
   reg_read(address, original);
   apb.write(address, data, error);
   reg_read(address, value);
-  check(error && value == original, $sformatf(
-        "f13: %s during the run: PSLVERR %0b, 0x%08h became 0x%08h", what, error, original, value));
+  check(
+      error && value == original, $sformatf(
+      "weights: %s during the run: PSLVERR %0b, 0x%08h became 0x%08h", what, error, original, value
+      ));
   take_error(code, count);
-  check(code == ST_LOCKED, $sformatf("f13: %s: ERROR code 0x%02h", what, code));
+  check(code == ST_LOCKED, $sformatf("weights: %s: ERROR code 0x%02h", what, code));
 endtask
 
-// F13: two groups of cost 6 and 4 hold a budget of 10 while the others wait. Raising a
+// Two groups of cost 6 and 4 hold a budget of 10 while the others wait. Raising a
 // running lane's weight is refused, and the tokens come back exactly, so later runs with
 // other costs stay within the budget and end.
-task automatic test_f13_weight_budget();
+task automatic test_budget_weight_lock();
   logic [NUM_GROUP-1:0] mask;
   logic [31:0] lane_word;
   int groups[$];
@@ -364,7 +366,7 @@ task automatic test_f13_weight_budget();
   read_build(slots, log_depth);
   mask = model_enabled_groups();
   for (int g = 0; g < NUM_GROUP; g++) if (mask[g] && !group_serial(g)) groups.push_back(g);
-  check(groups.size() >= 2, "f13: fewer than two parallel groups");
+  check(groups.size() >= 2, "weights: fewer than two parallel groups");
   if (groups.size() < 2) return;
 
   // Weigh two parallel groups at 6 and 4 tokens against a budget of 10
@@ -375,14 +377,14 @@ task automatic test_f13_weight_budget();
   total = 0;
   for (int g = 0; g < NUM_GROUP; g++) if (mask[g]) total += model_ref.group_cost(g);
   note($sformatf(
-       "f13: groups %0d and %0d cost 6 and 4, all groups %0d, budget %0d, %0d slots",
+       "weights: groups %0d and %0d cost 6 and 4, all groups %0d, budget %0d, %0d slots",
        groups[0],
        groups[1],
        total,
        budget,
        slots
        ));
-  check(total > budget, $sformatf("f13: total cost %0d fits the budget", total));
+  check(total > budget, $sformatf("weights: total cost %0d fits the budget", total));
 
   // Start a fault-free March C- run on every group
   start_streamed_run(mask, tb_model_pkg::PROGRAM_MARCH_C);
@@ -390,26 +392,26 @@ task automatic test_f13_weight_budget();
   // Raise a running lane's weight and the budget once the first group has started
   heavy = first_memory_of(groups[0]);
   while (!sram_ce[heavy]) @(posedge clk);
-  note($sformatf("f13: memory %0d of group %0d is running", heavy, groups[0]));
+  note($sformatf("weights: memory %0d of group %0d is running", heavy, groups[0]));
   reg_read(REG_LANE + APB_ADDR_W'(4 * heavy), lane_word);
   lane_word[11:8] = 4'(model_ref.lane_weight[heavy] + 4);
   expect_locked_write(REG_LANE + APB_ADDR_W'(4 * heavy), lane_word, "lane weight raise");
   expect_locked_write(REG_BUDGET, 32'd1023, "budget raise");
-  note("f13: lane weight and budget writes refused during the run");
+  note("weights: lane weight and budget writes refused during the run");
 
   // Check the run against the model and the budget at the ports
   finish_streamed_run(mask);
-  model_check("f13 locked weights", 1'b1, 1'b1);
-  check_port_budget("f13 locked weights", budget, slots, peak);
+  model_check("locked weights", 1'b1, 1'b1);
+  check_port_budget("locked weights", budget, slots, peak);
 
   // Unlocked after the run: the raised weight takes the whole budget
   model_write_lane(heavy, groups[0], 1'b1, model_ref.lane_weight[heavy] + 4);
-  note($sformatf("f13: group %0d now costs %0d", groups[0], model_ref.group_cost(groups[0])));
+  note($sformatf("weights: group %0d now costs %0d", groups[0], model_ref.group_cost(groups[0])));
   random_faults();
   model_stall_seed = test_seed + 11;
   model_run(mask, tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM_RANDOM);
-  model_check("f13 raised weight with faults");
-  check_port_budget("f13 raised weight with faults", budget, slots, peak);
+  model_check("raised weight with faults");
+  check_port_budget("raised weight with faults", budget, slots, peak);
 
   // Restore the table weights under a budget of the largest group
   for (int m = 0; m < NUM_MEM; m++) begin
@@ -424,8 +426,8 @@ task automatic test_f13_weight_budget();
   set_budget(largest);
   tb_fault_pkg::fault_clear();
   model_run(mask, tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
-  model_check($sformatf("f13 budget %0d", largest), 1'b1, 1'b1);
-  check_port_budget($sformatf("f13 budget %0d", largest), largest, slots, peak);
+  model_check($sformatf("budget %0d", largest), 1'b1, 1'b1);
+  check_port_budget($sformatf("budget %0d", largest), largest, slots, peak);
 endtask
 
 // Dispatch, one process per test
@@ -438,20 +440,20 @@ initial begin : run_test_time
   end
 end
 
-initial begin : run_f3_depth_mix
+initial begin : run_group_depth_mix
   wait (dispatch_ready);
-  if (test_name == "f3_depth_mix") begin
+  if (test_name == "group_depth_mix") begin
     dispatch_count++;
-    test_model_f3_mix(1'b1);
+    test_model_group_mix(1'b1);
     dispatch_done = 1'b1;
   end
 end
 
-initial begin : run_f3_mux_mix
+initial begin : run_group_mux_mix
   wait (dispatch_ready);
-  if (test_name == "f3_mux_mix") begin
+  if (test_name == "group_mux_mix") begin
     dispatch_count++;
-    test_model_f3_mix(1'b0);
+    test_model_group_mix(1'b0);
     dispatch_done = 1'b1;
   end
 end
@@ -474,11 +476,11 @@ initial begin : run_admit_budget_random
   end
 end
 
-initial begin : run_f13_weight_budget
+initial begin : run_budget_weight_lock
   wait (dispatch_ready);
-  if (test_name == "f13_weight_budget") begin
+  if (test_name == "budget_weight_lock") begin
     dispatch_count++;
-    test_f13_weight_budget();
+    test_budget_weight_lock();
     dispatch_done = 1'b1;
   end
 end

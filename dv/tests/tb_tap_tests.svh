@@ -262,7 +262,7 @@ task automatic test_tap_reset_handshake();
 endtask
 
 // Power-on with TCK stopped and TRST low: no request reaches the core
-task automatic test_s6_tck_stopped();
+task automatic test_tap_tck_stopped();
   logic [31:0] value;
   logic [63:0] shifted;
   build_register_map();
@@ -697,11 +697,11 @@ initial begin : run_tap_reset_handshake
   end
 end
 
-initial begin : run_s6_tck_stopped
+initial begin : run_tap_tck_stopped
   wait (dispatch_ready);
-  if (test_name == "s6_tck_stopped") begin
+  if (test_name == "tap_tck_stopped") begin
     dispatch_count++;
-    test_s6_tck_stopped();
+    test_tap_tck_stopped();
     dispatch_done = 1'b1;
   end
 end

@@ -43,7 +43,7 @@ int unsigned dispatch_count = 0;
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
-  return name == "s6_tck_stopped";
+  return name == "tap_tck_stopped";
 endfunction
 
 // Check that exactly one process took the test
