@@ -53,7 +53,7 @@ module rl_sched_formal
 
   rl_run_if #(.NUM_MEM(NUM_MEM)) run_bus ();
   rl_slot_if #(.NUM_SLOT(NUM_SLOT)) slot_bus ();
-  rl_collar_if #(.NUM_MEM(NUM_MEM)) collar_bus ();
+  rl_collar_if collar_bus[NUM_MEM] ();
   rl_result_if #(.NUM_MEM(NUM_MEM)) result_bus ();
   rl_bira_if #(.NUM_MEM(NUM_MEM)) bira_bus ();
 
@@ -125,8 +125,12 @@ module rl_sched_formal
   assign result_bus.log_hold = log_hold;
   assign bira_bus.busy = bira_busy;
   assign bira_bus.in_use = '0;
-  assign collar_bus.read_data = '0;
-  assign collar_bus.serial_out = '0;
+
+  // Tie off the collar returns
+  for (genvar index = 0; index < NUM_MEM; index++) begin : g_collar
+    assign collar_bus[index].read_data  = '0;
+    assign collar_bus[index].serial_out = 1'b0;
+  end
 
   // Abstract sequencers: one read and one write per step, stalls at will
   for (genvar slot = 0; slot < NUM_SLOT; slot++) begin : g_seq
@@ -278,11 +282,11 @@ module rl_sched_formal
     logic closing;
     logic visit;
 
-    assign lane_op = op_q[collar_bus.req[index].slot[0]];
-    assign visit = collar_bus.req[index].access && (lane_op.first || lane_op.advance) &&
+    assign lane_op = op_q[collar_bus[index].req.slot[0]];
+    assign visit = collar_bus[index].req.access && (lane_op.first || lane_op.advance) &&
         !lane_op.second;
-    assign closing = open && (!collar_bus.test_mode[index] ||
-        (collar_bus.req[index].access && lane_op.first));
+    assign closing = open && (!collar_bus[index].test_mode ||
+        (collar_bus[index].req.access && lane_op.first));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -303,9 +307,9 @@ module rl_sched_formal
           open <= 1'b0;
         end
         if (visit) begin
-          assert (int'(collar_bus.req[index].address) < DEPTH);
-          assert (closing || !visited[collar_bus.req[index].address[1:0]]);
-          visited <= (closing ? 4'b0 : visited) | (4'b1 << collar_bus.req[index].address[1:0]);
+          assert (int'(collar_bus[index].req.address) < DEPTH);
+          assert (closing || !visited[collar_bus[index].req.address[1:0]]);
+          visited <= (closing ? 4'b0 : visited) | (4'b1 << collar_bus[index].req.address[1:0]);
           count <= (closing ? 3'd0 : count) + 1'b1;
           open <= 1'b1;
         end

@@ -122,11 +122,11 @@ bind rl_collar rl_collar_checker #(
     .request_access(request_access),
     .request_read(request_read),
     .request_write(request_write),
-    .request_address(collar.req[INDEX].address),
-    .request_right(collar.req[INDEX].shift_right),
-    .request_after_write(collar.req[INDEX].after_write),
-    .request_no_write(collar.req[INDEX].no_write),
-    .request_bit_pos(collar.req[INDEX].bit_pos),
+    .request_address(collar.req.address),
+    .request_right(collar.req.shift_right),
+    .request_after_write(collar.req.after_write),
+    .request_no_write(collar.req.no_write),
+    .request_bit_pos(collar.req.bit_pos),
     .test_active(test_active),
     .func_ce(func_ce),
     .func_we(func_we),
@@ -135,6 +135,6 @@ bind rl_collar rl_collar_checker #(
     .sram_we(sram_we),
     .sram_addr(sram_addr),
     .sram_word(sram_rdata[WIDTH-1:0]),
-    .read_word(collar.read_data[INDEX][WIDTH-1:0]),
-    .serial_out(collar.serial_out[INDEX])
+    .read_word(collar.read_data[WIDTH-1:0]),
+    .serial_out(collar.serial_out)
 );

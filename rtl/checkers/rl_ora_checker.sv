@@ -8,17 +8,19 @@ module rl_ora_checker
     input logic clk,
     input logic rst_n,
 
+    // Collar requests
+    rl_collar_if.ora collar[NUM_MEM],
+
     // Compare path
-    input collar_req_t [ NUM_MEM-1:0]            request,
-    input logic        [ NUM_MEM-1:0]            result_valid,
-    input logic        [ NUM_MEM-1:0]            result_fail,
-    input logic        [ NUM_MEM-1:0]            lane_idle,
-    input logic        [ NUM_MEM-1:0][BIT_W-1:0] compare_fail_count,
-    input logic        [ NUM_MEM-1:0]            queue_push,
-    input logic        [ NUM_MEM-1:0]            queue_full,
-    input logic        [ NUM_MEM-1:0]            result_push,
-    input logic        [ NUM_MEM-1:0]            result_full,
-    input logic        [RETEST_W-1:0]            retest,
+    input logic [ NUM_MEM-1:0]            result_valid,
+    input logic [ NUM_MEM-1:0]            result_fail,
+    input logic [ NUM_MEM-1:0]            lane_idle,
+    input logic [ NUM_MEM-1:0][BIT_W-1:0] compare_fail_count,
+    input logic [ NUM_MEM-1:0]            queue_push,
+    input logic [ NUM_MEM-1:0]            queue_full,
+    input logic [ NUM_MEM-1:0]            result_push,
+    input logic [ NUM_MEM-1:0]            result_full,
+    input logic [RETEST_W-1:0]            retest,
 
     // Events
     input logic        event_valid,
@@ -52,6 +54,12 @@ module rl_ora_checker
   logic [TOTAL_W-1:0] compared_now;
   logic [QUIET_W-1:0] quiet_cycles;
   logic record_accept;
+  collar_req_t [NUM_MEM-1:0] request;
+
+  // Gather the lane requests
+  for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_request
+    assign request[mem] = collar[mem].req;
+  end
 
   // Track reads from the collar request to the result
   always_ff @(posedge clk) begin
@@ -204,7 +212,7 @@ bind rl_ora rl_ora_checker #(
 ) u_ora_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .request(collar.req),
+    .collar(collar),
     .result_valid(result.result_valid),
     .result_fail(result.result_fail),
     .lane_idle(result.lane_idle),

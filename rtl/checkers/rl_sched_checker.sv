@@ -36,10 +36,11 @@ module rl_sched_checker
     input logic     [NUM_SLOT-1:0] slot_busy,
 
     // Lanes
-    input logic        [NUM_MEM-1:0]               lane_assigned,
-    input logic        [NUM_MEM-1:0][NUM_SLOT-1:0] lane_slot_select,
-    input logic        [NUM_MEM-1:0]               test_mode,
-    input collar_req_t [NUM_MEM-1:0]               req,
+    input logic [NUM_MEM-1:0]               lane_assigned,
+    input logic [NUM_MEM-1:0][NUM_SLOT-1:0] lane_slot_select,
+
+    // Collar requests
+    rl_collar_if.sched collar[NUM_MEM],
 
     // Analysis
     input logic group_end,
@@ -51,6 +52,14 @@ module rl_sched_checker
   logic [BUDGET_W+3:0] taken_sum;
   slot_op_t [NUM_SLOT-1:0] op_q;
   logic run_stopped_q;
+  logic [NUM_MEM-1:0] test_mode;
+  collar_req_t [NUM_MEM-1:0] req;
+
+  // Gather the lane requests
+  for (genvar index = 0; index < NUM_MEM; index++) begin : g_request
+    assign test_mode[index] = collar[index].test_mode;
+    assign req[index] = collar[index].req;
+  end
 
   // Track the cost each slot took
   always_ff @(posedge clk) begin
@@ -323,8 +332,7 @@ bind rl_sched rl_sched_checker #(
     .slot_busy(slots.busy),
     .lane_assigned(lane_assigned),
     .lane_slot_select(lane_slot_select),
-    .test_mode(collar.test_mode),
-    .req(collar.req),
+    .collar(collar),
     .group_end(bira.group_end),
     .bira_busy(bira.busy)
 );

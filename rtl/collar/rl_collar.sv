@@ -3,9 +3,7 @@
 module rl_collar
   import rl_pkg::*;
 #(
-    parameter int INDEX = 0,
-    parameter int NUM_MEM = DEFAULT_NUM_MEM,
-    parameter mem_cfg_t CFG = DEFAULT_MEM_TABLE[0],
+    parameter mem_cfg_t CFG = port_kind(DEFAULT_MEM_TABLE[0]),
     parameter bit HAS_SERIAL = BUILD_HAS_SERIAL
 ) (
     input logic clk,
@@ -40,9 +38,6 @@ module rl_collar
   localparam int READ_STAGES = COLLAR_LAT - 2;
 
   // Check the build parameters
-  if (INDEX >= NUM_MEM) begin : g_bad_index
-    $error("rl_collar: INDEX %0d is not below NUM_MEM %0d", INDEX, NUM_MEM);
-  end
   if (READ_STAGES < 2) begin : g_bad_latency
     $error("rl_collar: COLLAR_LAT %0d leaves fewer than two read stages", COLLAR_LAT);
   end
@@ -67,13 +62,11 @@ module rl_collar
   logic [READ_STAGES-1:0] stage_valid;
 
   // Repair register
-  logic repair_in;
-  logic repair_out;
   repair_t repair_active;
 
-  assign test_mode = collar.test_mode[INDEX];
-  assign request_access = collar.req[INDEX].access && test_mode;
-  assign request_write = collar.req[INDEX].write;
+  assign test_mode = collar.test_mode;
+  assign request_access = collar.req.access && test_mode;
+  assign request_write = collar.req.write;
   assign request_read = request_access && !request_write;
 
   // Register the test request
@@ -88,7 +81,7 @@ module rl_collar
       access_q <= request_access;
       if (request_access) begin
         write_q   <= request_write;
-        address_q <= collar.req[INDEX].address;
+        address_q <= collar.req.address;
       end
     end
   end
@@ -150,16 +143,16 @@ module rl_collar
     // Choose the bit a read returns. An element without a write never shifts, so its reads
     // return the target position itself. A read behind the write of its position returns
     // the bit just shifted in.
-    assign request_target = collar.req[INDEX].shift_right ? collar.req[INDEX].bit_pos :
-        TOP_BIT - collar.req[INDEX].bit_pos;
+    assign request_target = collar.req.shift_right ? collar.req.bit_pos :
+        TOP_BIT - collar.req.bit_pos;
 
     always_comb begin
-      if (collar.req[INDEX].no_write) begin
+      if (collar.req.no_write) begin
         request_pick = request_target;
-      end else if (collar.req[INDEX].after_write) begin
-        request_pick = collar.req[INDEX].shift_right ? TOP_BIT : '0;
+      end else if (collar.req.after_write) begin
+        request_pick = collar.req.shift_right ? TOP_BIT : '0;
       end else begin
-        request_pick = collar.req[INDEX].shift_right ? '0 : TOP_BIT;
+        request_pick = collar.req.shift_right ? '0 : TOP_BIT;
       end
     end
 
@@ -172,8 +165,8 @@ module rl_collar
         raw_pick <= '0;
       end else begin
         if (request_access) begin
-          shift_right_q <= collar.req[INDEX].shift_right;
-          serial_in_q <= collar.req[INDEX].serial_in;
+          shift_right_q <= collar.req.shift_right;
+          serial_in_q <= collar.req.serial_in;
           pick_q <= request_pick;
         end
         raw_pick <= pick_q;
@@ -216,8 +209,8 @@ module rl_collar
       end
     end
 
-    assign collar.read_data[INDEX]  = '0;
-    assign collar.serial_out[INDEX] = stage_serial[READ_STAGES-1];
+    assign collar.read_data  = '0;
+    assign collar.serial_out = stage_serial[READ_STAGES-1];
   end else begin : g_parallel
     logic data_q;
     bg_t background_q;
@@ -229,8 +222,8 @@ module rl_collar
         data_q <= 1'b0;
         background_q <= '0;
       end else if (request_access) begin
-        data_q <= collar.req[INDEX].data;
-        background_q <= collar.req[INDEX].background;
+        data_q <= collar.req.data;
+        background_q <= collar.req.background;
       end
     end
 
@@ -254,19 +247,13 @@ module rl_collar
     end
 
     always_comb begin
-      collar.read_data[INDEX] = '0;
-      collar.read_data[INDEX][WIDTH-1:0] = stage_data[READ_STAGES-1];
+      collar.read_data = '0;
+      collar.read_data[WIDTH-1:0] = stage_data[READ_STAGES-1];
     end
-    assign collar.serial_out[INDEX] = 1'b0;
+    assign collar.serial_out = 1'b0;
   end
 
-  // Chain the repair register behind the previous collar
-  if (INDEX == 0) begin : g_chain_head
-    assign repair_in = chain.chain_in;
-  end else begin : g_chain_link
-    assign repair_in = chain.collar_out[INDEX-1];
-  end
-
+  // Repair register in the chain
   rl_collar_repair u_repair (
       .clk(clk),
       .rst_n(rst_n),
@@ -274,12 +261,10 @@ module rl_collar
       .shift(chain.shift),
       .update(chain.update),
       .capture(chain.capture),
-      .chain_in(repair_in),
-      .chain_out(repair_out),
+      .chain_in(chain.chain_in),
+      .chain_out(chain.chain_out),
       .active(repair_active)
   );
-
-  assign chain.collar_out[INDEX] = repair_out;
 
   // Drive the redundancy pins
   assign sram_spare_row_en = {repair_active.row1_en, repair_active.row0_en};

@@ -1,14 +1,12 @@
-// Soft-repair chain through the collars
+// Soft-repair chain, one link
 
-interface rl_chain_if #(
-    parameter int NUM_MEM = rl_pkg::DEFAULT_NUM_MEM
-);
+interface rl_chain_if;
   logic shift;
   logic update;
   logic capture;
   logic chain_in;
-  logic [NUM_MEM-1:0] collar_out;
+  logic chain_out;
 
-  modport repair(output shift, update, capture, chain_in, input collar_out);
-  modport collar(input shift, update, capture, chain_in, output collar_out);
+  modport repair(output shift, update, capture, chain_in, input chain_out);
+  modport collar(input shift, update, capture, chain_in, output chain_out);
 endinterface

@@ -1,17 +1,15 @@
-// Scheduler lanes to collars, collars to comparator lanes
+// Scheduler lane to collar to comparator lane, one memory
 
-interface rl_collar_if #(
-    parameter int NUM_MEM = rl_pkg::DEFAULT_NUM_MEM
-);
+interface rl_collar_if;
   import rl_pkg::*;
 
-  // Lane requests, registered in rl_sched
-  logic [NUM_MEM-1:0] test_mode;
-  collar_req_t [NUM_MEM-1:0] req;
+  // Lane request, registered in rl_sched
+  logic test_mode;
+  collar_req_t req;
 
   // Read data, COLLAR_LAT cycles after the request
-  logic [NUM_MEM-1:0][DATA_W-1:0] read_data;
-  logic [NUM_MEM-1:0] serial_out;
+  logic [DATA_W-1:0] read_data;
+  logic serial_out;
 
   modport sched(output test_mode, req);
   modport collar(input test_mode, req, output read_data, serial_out);

@@ -233,6 +233,25 @@ package rl_pkg;
 
   localparam mem_cfg_t [DEFAULT_NUM_MEM-1:0] DEFAULT_MEM_TABLE = default_mem_table();
 
+  // Hardware kind of a memory. Token weight and group steer only admission, so they are
+  // cleared, and memories of one kind then share one lane and collar design.
+  function automatic mem_cfg_t mem_kind(mem_cfg_t cfg);
+    mem_cfg_t kind;
+    kind = cfg;
+    kind.weight = '0;
+    kind.group = '0;
+    return kind;
+  endfunction
+
+  // Port kind of a memory, its hardware kind without the depth, which only the address
+  // counters of the scheduler lane read
+  function automatic mem_cfg_t port_kind(mem_cfg_t cfg);
+    mem_cfg_t kind;
+    kind = mem_kind(cfg);
+    kind.depth = '0;
+    return kind;
+  endfunction
+
   // Background value of one cell
   function automatic logic pattern_bit(bg_t background, logic [ADDR_W-1:0] address,
                                        logic [BIT_W-1:0] bit_index,

@@ -14,7 +14,7 @@ module rl_ora
 
     // Unit interfaces
     rl_slot_if.monitor slots,
-    rl_collar_if.ora   collar,
+    rl_collar_if.ora   collar[NUM_MEM],
     rl_result_if.ora   result,
     rl_log_if.ora      log,
     rl_event_if.ora    events,
@@ -109,7 +109,7 @@ module rl_ora
   // Comparator lanes
   for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_lane
     rl_ora_lane #(
-        .CFG(MEM_TABLE[mem]),
+        .CFG(port_kind(MEM_TABLE[mem])),
         .NUM_SLOT(NUM_SLOT),
         .ARB_W(ARB_W)
     ) u_lane (
@@ -118,9 +118,9 @@ module rl_ora
         .slot_read(slot_read),
         .slot_info(slot_pipe[ISSUE_TO_DATA-1]),
         .slot_quiet(slot_quiet),
-        .request(collar.req[mem]),
-        .read_data(collar.read_data[mem]),
-        .serial_out(collar.serial_out[mem]),
+        .request(collar[mem].req),
+        .read_data(collar[mem].read_data),
+        .serial_out(collar[mem].serial_out),
         .run_clear(result.run_start && result.run_lanes[mem]),
         .retest(result.retest),
         .result_valid(result.result_valid[mem]),

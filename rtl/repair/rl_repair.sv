@@ -254,7 +254,7 @@ module rl_repair
       .update    (chain.update),
       .capture   (chain.capture),
       .chain_in  (chain.chain_in),
-      .chain_out (chain.collar_out[NUM_MEM-1]),
+      .chain_out (chain.chain_out),
       .busy      (chain_busy),
       .done      (chain_done),
       .mismatch  (chain_mismatch)

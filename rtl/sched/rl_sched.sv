@@ -13,7 +13,7 @@ module rl_sched
 
     rl_run_if.sched    run,
     rl_slot_if.sched   slots,
-    rl_collar_if.sched collar,
+    rl_collar_if.sched collar[NUM_MEM],
     rl_result_if.sched result,
     rl_bira_if.sched   bira,
 
@@ -276,7 +276,7 @@ module rl_sched
   for (genvar index = 0; index < NUM_MEM; index++) begin : g_lane
     rl_sched_lane #(
         .NUM_SLOT  (NUM_SLOT),
-        .CFG       (MEM_TABLE[index]),
+        .CFG       (mem_kind(MEM_TABLE[index])),
         .HAS_SERIAL(HAS_SERIAL)
     ) u_lane (
         .clk(clk),
@@ -291,8 +291,8 @@ module rl_sched
         .result_fail(result.result_fail[index]),
         .assigned(lane_assigned[index]),
         .slot_select(lane_slot_select[index]),
-        .test_mode(collar.test_mode[index]),
-        .req(collar.req[index])
+        .test_mode(collar[index].test_mode),
+        .req(collar[index].req)
     );
   end
 

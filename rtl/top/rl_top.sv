@@ -86,7 +86,7 @@ module rl_top
   rl_ucode_if #(.UCODE_DEPTH(UCODE_DEPTH)) ucode_bus ();
   rl_run_if #(.NUM_MEM(NUM_MEM)) run_bus ();
   rl_slot_if #(.NUM_SLOT(NUM_SLOT)) slot_bus ();
-  rl_collar_if #(.NUM_MEM(NUM_MEM)) collar_bus ();
+  rl_collar_if collar_bus[NUM_MEM] ();
   rl_result_if #(.NUM_MEM(NUM_MEM)) result_bus ();
   rl_log_if #(
       .NUM_MEM(NUM_MEM),
@@ -95,7 +95,8 @@ module rl_top
   rl_event_if event_bus ();
   rl_bira_if #(.NUM_MEM(NUM_MEM)) bira_bus ();
   rl_repair_if #(.NUM_MEM(NUM_MEM)) repair_bus ();
-  rl_chain_if #(.NUM_MEM(NUM_MEM)) chain_bus ();
+  rl_chain_if chain_bus ();
+  rl_chain_if chain_link[NUM_MEM] ();
 
   // Core reset
   rl_reset_sync u_reset_sync (
@@ -184,16 +185,14 @@ module rl_top
   // Collars
   for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_collar
     rl_collar #(
-        .INDEX(mem),
-        .NUM_MEM(NUM_MEM),
-        .CFG(MEM_TABLE[mem]),
+        .CFG(port_kind(MEM_TABLE[mem])),
         .HAS_SERIAL(HAS_SERIAL)
     ) u_collar (
         .clk(clk),
         .rst_n(core_rst_n),
         .unit_rst_n(unit_rst_n),
-        .collar(collar_bus.collar),
-        .chain(chain_bus.collar),
+        .collar(collar_bus[mem].collar),
+        .chain(chain_link[mem].collar),
         .func_ce(func_ce[mem]),
         .func_we(func_we[mem]),
         .func_addr(func_addr[mem]),
@@ -289,6 +288,19 @@ module rl_top
       .repair_busy(repair_busy)
   );
 
-  assign repair_chain_out = chain_bus.collar_out[NUM_MEM-1];
+  // Link the collars into one repair chain, memory 0 first
+  for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_chain
+    assign chain_link[mem].shift   = chain_bus.shift;
+    assign chain_link[mem].update  = chain_bus.update;
+    assign chain_link[mem].capture = chain_bus.capture;
+    if (mem == 0) begin : g_head
+      assign chain_link[mem].chain_in = chain_bus.chain_in;
+    end else begin : g_next
+      assign chain_link[mem].chain_in = chain_link[mem-1].chain_out;
+    end
+  end
+
+  assign chain_bus.chain_out = chain_link[NUM_MEM-1].chain_out;
+  assign repair_chain_out = chain_link[NUM_MEM-1].chain_out;
 
 endmodule
