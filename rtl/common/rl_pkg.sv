@@ -264,7 +264,9 @@ package rl_pkg;
       BG_CHECKER:    return row_parity ^ column_parity;
       BG_ROW_STRIPE: return row_parity;
       BG_COL_STRIPE: return column_parity;
-      BG_BIT_INDEX:  return bit_index[background.select];
+      // Mask the selected bit rather than index it. Yosys turns an index into a constant bit
+      // position into a ROM and copies the select register into every such ROM.
+      BG_BIT_INDEX:  return |(bit_index & (BIT_W'(1) << background.select));
       default:       return 1'b0;
     endcase
   endfunction
