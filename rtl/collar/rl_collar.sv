@@ -59,7 +59,6 @@ module rl_collar
 
   // Read tracking
   logic raw_valid;
-  logic [READ_STAGES-1:0] stage_valid;
 
   // Repair register
   repair_t repair_active;
@@ -117,14 +116,12 @@ module rl_collar
     assign unused_upper = ^{sram_rdata[DATA_W-1:WIDTH], func_wdata[DATA_W-1:WIDTH]};
   end
 
-  // Track reads through the pipeline
+  // Mark the cycle in which read data leaves the SRAM
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
-      raw_valid   <= 1'b0;
-      stage_valid <= '0;
+      raw_valid <= 1'b0;
     end else begin
-      raw_valid   <= test_read;
-      stage_valid <= {stage_valid[READ_STAGES-2:0], raw_valid};
+      raw_valid <= test_read;
     end
   end
 
@@ -138,7 +135,8 @@ module rl_collar
     logic [BIT_W-1:0] pick_q;
     logic [BIT_W-1:0] raw_pick;
     logic raw_bit;
-    logic [READ_STAGES-1:0] stage_serial;
+    logic [READ_STAGES-2:0] stage_serial;
+    logic serial_out_q;
 
     // Choose the bit a read returns. An element without a write never shifts, so its reads
     // return the target position itself. A read behind the write of its position returns
@@ -197,24 +195,24 @@ module rl_collar
         .write_word(test_word)
     );
 
-    // Register the returned bit in two or more stages
+    // Register the returned bit in two or more stages, loading only on a read
     always_ff @(posedge clk) begin
       if (raw_valid) begin
         stage_serial[0] <= raw_bit;
       end
-      for (int stage = 1; stage < READ_STAGES; stage++) begin
-        if (stage_valid[stage-1]) begin
-          stage_serial[stage] <= stage_serial[stage-1];
-        end
+      for (int stage = 1; stage < READ_STAGES - 1; stage++) begin
+        stage_serial[stage] <= stage_serial[stage-1];
       end
+      serial_out_q <= stage_serial[READ_STAGES-2];
     end
 
     assign collar.read_data  = '0;
-    assign collar.serial_out = stage_serial[READ_STAGES-1];
+    assign collar.serial_out = serial_out_q;
   end else begin : g_parallel
     logic data_q;
     bg_t background_q;
-    logic [READ_STAGES-1:0][WIDTH-1:0] stage_data;
+    logic [READ_STAGES-2:0][WIDTH-1:0] stage_data;
+    logic [WIDTH-1:0] read_word_q;
 
     // Register the write-data descriptor
     always_ff @(posedge clk) begin
@@ -234,21 +232,22 @@ module rl_collar
       );
     end
 
-    // Register read data in two or more stages
+    // Register read data in two or more stages. Only the first stage loads on a read. The
+    // later stages follow it in every cycle, so they need no enable and still change only
+    // after a test read.
     always_ff @(posedge clk) begin
       if (raw_valid) begin
         stage_data[0] <= sram_rdata[WIDTH-1:0];
       end
-      for (int stage = 1; stage < READ_STAGES; stage++) begin
-        if (stage_valid[stage-1]) begin
-          stage_data[stage] <= stage_data[stage-1];
-        end
+      for (int stage = 1; stage < READ_STAGES - 1; stage++) begin
+        stage_data[stage] <= stage_data[stage-1];
       end
+      read_word_q <= stage_data[READ_STAGES-2];
     end
 
     always_comb begin
       collar.read_data = '0;
-      collar.read_data[WIDTH-1:0] = stage_data[READ_STAGES-1];
+      collar.read_data[WIDTH-1:0] = read_word_q;
     end
     assign collar.serial_out = 1'b0;
   end
