@@ -183,12 +183,14 @@ each corner. Against an ideal clock edge the 50 ps minimum input delay failed ho
 whole insertion delay of the tree (about 250 ps at the slow corner). Timing is checked at
 the slow (WC) and fast (BC) corners. Synthesis uses the slang front end and keeps the unit
 hierarchy, so that ABC maps one unit at a time and the statistics give cells and flops per
-unit. The yosys-slang front end ties the interface elements that a module does not drive to
-x when the hierarchy is kept, so `syn/canonicalize.tcl` runs `syn/drop_x_drivers.py` on the
-elaborated design to remove those drivers. Before placement, `make synth` leaves out every
-path that starts at the reset synchronizer or passes the unit-reset or soft-reset net,
-because those nets reach every reset flop without a buffer tree until placement. The layout
-times them.
+unit. The slang front end gives every instance a module of its own. A collar drives whole
+signals of its own collar interface and chain link, but each sequencer slot (`rl_seq`)
+drives only its own elements of the slot interface, and the front end ties the other
+elements of such an output to x when the hierarchy is kept. That leaves several drivers on
+one net, so `syn/canonicalize.tcl` runs `syn/drop_x_drivers.py` on the elaborated design to
+remove the x drivers. Before placement, `make synth` leaves out every path that starts at
+the reset synchronizer or passes the unit-reset or soft-reset net, because those nets reach
+every reset flop without a buffer tree until placement. The layout times them.
 
 ### Layout build
 
