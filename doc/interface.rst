@@ -1095,6 +1095,11 @@ retest), so its repeat count is that number minus 1. For stable and intermittent
 this is the number of failing retests. Retest costs the compare latency per read, so test
 time is measured with retest off.
 
+A failing read may hold its group while its records wait for the fail log (see Operations
+and timing). With retest on, such a hold stops the group before its next operation but
+never delays a retest read or the second read of a double read. The hold policy of a full
+log (see Fail records) still stops every operation.
+
 When an abort or the watchdog stops a run, the retests not yet issued are dropped. A failing
 read that is still waiting for retests is logged once its group is quiet, classified by
 the rules above over the retests it has received. A bit whose read failed is therefore
