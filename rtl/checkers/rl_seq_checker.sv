@@ -3,19 +3,21 @@
 module rl_seq_checker
   import rl_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   start,
-    input logic                   stop,
-    input logic                   hold,
-    input logic     [DEPTH_W-1:0] depth,
-    input logic     [WIDTH_W-1:0] width,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic                    stop,
+    input logic                    hold,
+    input logic                    lane_hold,
+    input logic     [RETEST_W-1:0] retest,
+    input logic     [ DEPTH_W-1:0] depth,
+    input logic     [ WIDTH_W-1:0] width,
     // The checker looks at the sequencing fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_op_t               op,
+    input slot_op_t                op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   busy,
-    input logic                   done
+    input logic                    busy,
+    input logic                    done
 );
 
   logic [DEPTH_W-1:0] depth_limit;
@@ -45,6 +47,11 @@ module rl_seq_checker
   // Hold stops the next operation
   hold_stops_issue :
   assert property (@(posedge clk) disable iff (!rst_n) hold |=> !op.valid);
+
+  // A lane hold lets only retests through, and with retest on the second read of a double read
+  lane_hold_stops_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_hold |=> !op.valid || op.retest || (op.second && retest != '0));
 
   // Stop ends the slot at once
   stop_ends_slot :
@@ -112,6 +119,8 @@ bind rl_seq rl_seq_checker u_seq_checker (
     .start(start),
     .stop (stop),
     .hold (hold),
+    .lane_hold(lane_hold),
+    .retest(retest_count),
     .depth(depth_clamped),
     .width(width_used),
     .op   (op_q),

@@ -10,6 +10,7 @@ interface rl_slot_if #(
   slot_cfg_t [NUM_SLOT-1:0] cfg;
   logic [NUM_SLOT-1:0] stop;
   logic [NUM_SLOT-1:0] hold;
+  logic [NUM_SLOT-1:0] lane_hold;
   logic [PAUSE_W-1:0] pause_cycles;
 
   // Read result for the retest interlock
@@ -22,11 +23,11 @@ interface rl_slot_if #(
   logic [NUM_SLOT-1:0] done;
 
   modport sched(
-      output start, cfg, stop, hold, pause_cycles, result_valid, result_fail,
+      output start, cfg, stop, hold, lane_hold, pause_cycles, result_valid, result_fail,
       input op, busy, done
   );
   modport seq(
-      input start, cfg, stop, hold, pause_cycles, result_valid, result_fail,
+      input start, cfg, stop, hold, lane_hold, pause_cycles, result_valid, result_fail,
       output op, busy, done
   );
   modport monitor(input start, cfg, stop, op, busy, done);

@@ -192,7 +192,7 @@ module rl_sched
         slot_lanes[slot][index] = lane_assigned[index] && lane_slot_select[index][slot];
       end
       slot_lanes_fail[slot] = |(slot_lanes[slot] & result.result_valid & result.result_fail);
-      slot_lanes_hold[slot] = |(slot_lanes[slot] & result.lane_hold) || result.log_hold;
+      slot_lanes_hold[slot] = |(slot_lanes[slot] & result.lane_hold);
       slot_lanes_idle[slot] = &(~slot_lanes[slot] | result.lane_idle);
     end
   end
@@ -218,10 +218,12 @@ module rl_sched
         .cfg(slots.cfg[slot]),
         .stop(slots.stop[slot]),
         .hold(slots.hold[slot]),
+        .lane_hold(slots.lane_hold[slot]),
         .result_valid(slots.result_valid[slot]),
         .result_fail(slots.result_fail[slot]),
         .lanes_fail(slot_lanes_fail[slot]),
         .lanes_hold(slot_lanes_hold[slot]),
+        .log_hold(result.log_hold),
         .lanes_idle(slot_lanes_idle[slot]),
         .free(slot_free[slot]),
         .finishing(slot_finishing[slot]),

@@ -27,12 +27,14 @@ module rl_sched_slot
     output slot_cfg_t cfg,
     output logic      stop,
     output logic      hold,
+    output logic      lane_hold,
     output logic      result_valid,
     output logic      result_fail,
 
     // Lanes of the slot
     input logic lanes_fail,
     input logic lanes_hold,
+    input logic log_hold,
     input logic lanes_idle,
 
     // Slot state
@@ -67,6 +69,10 @@ module rl_sched_slot
 
   // Skip the start of aborted and empty groups
   assign skip_start = stopped || abort || (stats_max_depth == '0);
+
+  // Pass the lane hold on without a register. Each lane_hold is registered in its lane, so the
+  // path is an OR of the slot's lanes, and the lane queues count on the cycle it saves.
+  assign lane_hold = lanes_hold;
 
   // Slot state
   always_ff @(posedge clk) begin
@@ -149,7 +155,7 @@ module rl_sched_slot
       read_pending <= {read_pending[CMP_LAT-2:0], op_read};
       result_valid <= read_pending[CMP_LAT-1];
       result_fail <= read_pending[CMP_LAT-1] && lanes_fail;
-      hold <= lanes_hold;
+      hold <= log_hold;
       lanes_idle_q <= lanes_idle;
     end
   end

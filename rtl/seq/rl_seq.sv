@@ -105,6 +105,7 @@ module rl_seq
   logic [RETEST_W-1:0] cfg_retest;
   logic stop;
   logic hold;
+  logic lane_hold;
   logic result_valid;
   logic result_fail;
 
@@ -116,6 +117,7 @@ module rl_seq
   assign cfg_retest = slots.cfg[SLOT].retest;
   assign stop = slots.stop[SLOT];
   assign hold = slots.hold[SLOT];
+  assign lane_hold = slots.lane_hold[SLOT];
   assign result_valid = slots.result_valid[SLOT];
   assign result_fail = slots.result_fail[SLOT];
 
@@ -208,6 +210,7 @@ module rl_seq
   logic resolve;
   logic resolve_pass;
   logic blocked;
+  logic lane_held;
 
   // Issue decisions
   logic start_accept;
@@ -316,11 +319,16 @@ module rl_seq
   assign resolve_pass = resolve && !fail_first_now && !fail_second_now;
   assign blocked = check_pending && !resolve_pass;
 
+  // Stop the cursor on a lane hold. Retests still go, and with retest on so does the second read
+  // of a double read, because the lane queues keep room for them and their entries cannot
+  // complete without them.
+  assign lane_held = lane_hold && !(second_pending && retest_count != '0);
+
   // Choose what this cycle does
   assign start_accept = (state == STATE_IDLE) && start;
   assign running = (state == STATE_RUN) && !stop && !hold;
   assign issue_retest = running && ((retests_first_left != '0) || (retests_second_left != '0));
-  assign cursor_ready = running && !issue_retest && !blocked;
+  assign cursor_ready = running && !issue_retest && !blocked && !lane_held;
   assign finish = cursor_ready && program_end;
   assign skip_element = cursor_ready && !program_end && (plan.issue_mask == '0);
   assign issue_access = cursor_ready && !program_end && !skip_element && !code_pause;
