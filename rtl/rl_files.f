@@ -34,6 +34,9 @@ rtl/sched/rl_sched.sv
 rtl/collar/rl_collar_serial.sv
 rtl/collar/rl_collar_repair.sv
 rtl/collar/rl_collar.sv
+rtl/ora/rl_ora_locate.sv
+rtl/ora/rl_ora_compare.sv
+rtl/ora/rl_ora_store.sv
 rtl/ora/rl_ora_lane.sv
 rtl/ora/rl_ora_arb.sv
 rtl/ora/rl_ora_log.sv

@@ -16,9 +16,10 @@ module rl_ora_checker
     input logic        [ NUM_MEM-1:0][BIT_W-1:0] compare_fail_count,
     input logic        [ NUM_MEM-1:0]            queue_push,
     input logic        [ NUM_MEM-1:0]            queue_full,
-    input logic        [ NUM_MEM-1:0]            result_push,
-    input logic        [ NUM_MEM-1:0]            result_full,
+    input logic        [ NUM_MEM-1:0][      1:0] entry_done,
     input logic        [RETEST_W-1:0]            retest,
+    input logic                                  run_start,
+    input logic        [ NUM_MEM-1:0]            run_lanes,
 
     // Events
     input logic        event_valid,
@@ -42,6 +43,9 @@ module rl_ora_checker
   logic [COLLAR_LAT:0][NUM_MEM-1:0] read_pipe;
   logic [COLLAR_LAT:0][NUM_MEM-1:0] retest_pipe;
   logic [NUM_MEM-1:0] plain_fail;
+  logic [NUM_MEM-1:0] request_read;
+  logic [NUM_MEM-1:0] reads_in_flight;
+  logic [NUM_MEM-1:0][SLOT_W-1:0] read_slot;
   logic [NUM_MEM-1:0] retest_result;
   logic [NUM_MEM-1:0] last_retest;
   logic [NUM_MEM-1:0][HELD_W-1:0] held_reads;
@@ -119,7 +123,7 @@ module rl_ora_checker
       retests_seen <= '0;
     end else begin
       for (int mem = 0; mem < NUM_MEM; mem++) begin
-        held_reads[mem] <= held_reads[mem] + HELD_W'(plain_fail[mem]) - HELD_W'(queue_push[mem]);
+        held_reads[mem] <= held_reads[mem] + HELD_W'(plain_fail[mem]) - HELD_W'(entry_done[mem]);
         if (lane_idle[mem] || (result_valid[mem] && !retest_pipe[COLLAR_LAT][mem])) begin
           retests_seen[mem] <= '0;
         end else if (last_retest[mem]) begin
@@ -131,6 +135,29 @@ module rl_ora_checker
     end
   end
 
+  // Keep the slot of each lane's reads in flight
+  always_ff @(posedge clk) begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      if (request_read[mem]) begin
+        read_slot[mem] <= request[mem].slot;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      request_read[mem] = request[mem].access && !request[mem].write;
+      reads_in_flight[mem] = 1'b0;
+      for (int stage = 0; stage <= COLLAR_LAT; stage++) begin
+        reads_in_flight[mem] = reads_in_flight[mem] || read_pipe[stage][mem];
+      end
+    end
+  end
+
+  // The retest count and the lanes of a run change only while their lanes are empty
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(retest) |-> (&lane_idle))
+  else $error("retest count changed while a lane held reads");
+
   // Result exactly CMP_LAT cycles after the slot op
   for (genvar mem = 0; mem < NUM_MEM; mem++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,25 +168,40 @@ module rl_ora_checker
     else $error("lane %0d: result_fail without result_valid", mem);
 
     assert property (@(posedge clk) disable iff (!rst_n) queue_push[mem] |-> !queue_full[mem])
-    else $error("lane %0d: lane queue overflow", mem);
+    else $error("lane %0d: failing read found no lane queue row", mem);
 
-    assert property (@(posedge clk) disable iff (!rst_n) result_push[mem] |-> !result_full[mem])
-    else $error("lane %0d: retest result store overflow", mem);
-
-    // Every failing read enters the lane queue once, after its retests
+    // Every failing read completes once, at its compare or with retest at its last retest
     assert property (@(posedge clk) disable iff (!rst_n) held_reads[mem] <= HELD_W'(2))
-    else $error("lane %0d: %0d failing reads held, or a read pushed twice", mem, held_reads[mem]);
+    else
+      $error("lane %0d: %0d failing reads open, or a read completed twice", mem, held_reads[mem]);
 
     assert property (@(posedge clk) disable iff (!rst_n) lane_idle[mem] |-> held_reads[mem] == '0)
-    else $error("lane %0d: idle with %0d failing reads not queued", mem, held_reads[mem]);
+    else $error("lane %0d: idle with %0d failing reads not complete", mem, held_reads[mem]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        last_retest[mem] |-> queue_push[mem] && result_push[mem])
-    else $error("lane %0d: read not queued at its last retest", mem);
+        plain_fail[mem] && retest == '0 |-> entry_done[mem] == 2'd1)
+    else $error("lane %0d: failing read not queued at its compare", mem);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        retest_result[mem] && !last_retest[mem] |-> !queue_push[mem])
-    else $error("lane %0d: read queued before its last retest", mem);
+        retest_result[mem] |-> held_reads[mem] != '0)
+    else $error("lane %0d: retest result without an open failing read", mem);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_retest[mem] |-> entry_done[mem] == 2'd1)
+    else $error("lane %0d: read not complete at its last retest", mem);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retest_result[mem] && !last_retest[mem] |-> entry_done[mem] == '0)
+    else $error("lane %0d: read complete before its last retest", mem);
+
+    // A run starts on empty lanes, and a lane keeps one slot while reads are in flight
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run_start && run_lanes[mem] |-> lane_idle[mem])
+    else $error("lane %0d: run started while the lane held reads", mem);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_read[mem] && reads_in_flight[mem] |-> request[mem].slot == read_slot[mem])
+    else $error("lane %0d: read of another slot while reads are in flight", mem);
   end
 
   // Event handshake
@@ -211,9 +253,10 @@ bind rl_ora rl_ora_checker #(
     .compare_fail_count(compare_fail_count),
     .queue_push(queue_push),
     .queue_full(queue_full),
-    .result_push(result_push),
-    .result_full(result_full),
+    .entry_done(entry_done),
     .retest(result.retest),
+    .run_start(result.run_start),
+    .run_lanes(result.run_lanes),
     .event_valid(events.valid),
     .event_ready(events.ready),
     .event_data(events.event_data),

@@ -60,7 +60,16 @@ package rl_pkg;
   localparam int COLLAR_LAT = 4;  // lane request to collar read data
   localparam int ISSUE_TO_DATA = SEQ_TO_LANE + COLLAR_LAT;
   localparam int CMP_LAT = ISSUE_TO_DATA + 1;  // slot op to registered compare result
-  localparam int LANE_QUEUE_DEPTH = 12;
+
+  // Lane queue rows. A read is written into a row when its data arrive and counted one
+  // cycle later, with its registered compare. The hold decision of a cycle also counts a
+  // failing read arriving in that cycle. After it, 6 reads can still arrive: the 4 between
+  // the sequencer operation register and the collar read data, and 2 that the slot issues
+  // while lane_hold and the operation register pass the decision on. Holding at 2 rows
+  // therefore needs 8 rows.
+  localparam int LANE_HOLD_WINDOW = ISSUE_TO_DATA + 1;
+  localparam int LANE_HOLD_LEVEL = 2;
+  localparam int LANE_QUEUE_ROWS = LANE_HOLD_WINDOW + LANE_HOLD_LEVEL;
 
   // Queues of the access unit
   localparam int CMD_QUEUE_DEPTH = 4;

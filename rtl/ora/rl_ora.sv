@@ -50,7 +50,6 @@ module rl_ora
   logic [NUM_MEM-1:0] available;
   logic [NUM_MEM-1:0] available_second;
   read_info_t [NUM_MEM-1:0] head_info;
-  logic [NUM_MEM-1:0][ARB_W-1:0] head_fail;
   logic [NUM_MEM-1:0][RETEST_W-1:0] head_received;
   logic [NUM_MEM-1:0][ARB_W-1:0] head_read_fail;
   logic [NUM_MEM-1:0][COUNT_W-1:0][ARB_W-1:0] head_retest_fail;
@@ -62,8 +61,7 @@ module rl_ora
   logic [NUM_MEM-1:0][BIT_W-1:0] compare_fail_count;
   logic [NUM_MEM-1:0] queue_push;
   logic [NUM_MEM-1:0] queue_full;
-  logic [NUM_MEM-1:0] result_push;
-  logic [NUM_MEM-1:0] result_full;
+  logic [NUM_MEM-1:0][1:0] entry_done;
   logic [31:0] log_observed;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -77,6 +75,11 @@ module rl_ora
     for (int slot = 0; slot < NUM_SLOT; slot++) begin
       slot_read[slot] = slots.op[slot].valid && !slots.op[slot].write;
       slot_issue[slot].read = slot_read[slot];
+      slot_issue[slot].retest = slots.op[slot].retest;
+      slot_issue[slot].data = slots.op[slot].data;
+      slot_issue[slot].background = slots.op[slot].background;
+      slot_issue[slot].shift_right = slots.op[slot].shift_right;
+      slot_issue[slot].bit_pos = slots.op[slot].bit_pos;
       slot_issue[slot].element = slots.op[slot].element;
       slot_issue[slot].op_index = slots.op[slot].op_index;
       slot_issue[slot].second = slots.op[slot].second;
@@ -132,7 +135,6 @@ module rl_ora
         .available(available[mem]),
         .available_second(available_second[mem]),
         .head_info(head_info[mem]),
-        .head_fail(head_fail[mem]),
         .head_received(head_received[mem]),
         .head_read_fail(head_read_fail[mem]),
         .head_retest_fail(head_retest_fail[mem]),
@@ -141,8 +143,7 @@ module rl_ora
         .compare_fail_count(compare_fail_count[mem]),
         .queue_push(queue_push[mem]),
         .queue_full(queue_full[mem]),
-        .result_push(result_push[mem]),
-        .result_full(result_full[mem])
+        .entry_done(entry_done[mem])
     );
   end
 
@@ -157,7 +158,6 @@ module rl_ora
       .available(available),
       .available_second(available_second),
       .head_info(head_info),
-      .head_fail(head_fail),
       .head_received(head_received),
       .head_read_fail(head_read_fail),
       .head_retest_fail(head_retest_fail),

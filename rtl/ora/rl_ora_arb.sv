@@ -15,7 +15,6 @@ module rl_ora_arb
     input  logic       [NUM_MEM-1:0]                          available,
     input  logic       [NUM_MEM-1:0]                          available_second,
     input  read_info_t [NUM_MEM-1:0]                          head_info,
-    input  logic       [NUM_MEM-1:0][   ARB_W-1:0]            head_fail,
     input  logic       [NUM_MEM-1:0][RETEST_W-1:0]            head_received,
     input  logic       [NUM_MEM-1:0][   ARB_W-1:0]            head_read_fail,
     input  logic       [NUM_MEM-1:0][ COUNT_W-1:0][ARB_W-1:0] head_retest_fail,
@@ -65,6 +64,7 @@ module rl_ora_arb
   logic grant_ready;
 
   // Load stage
+  arb_bits_t head_any;
   logic load_valid;
   lane_t load_lane;
   fail_read_t load_read;
@@ -155,6 +155,16 @@ module rl_ora_arb
 
   assign load_ready = !load_valid || event_ready_stage;
 
+  // Bits that failed the read or, with retest, any retest
+  always_comb begin
+    head_any = head_read_fail[grant_held];
+    if (head_info[grant_held].retest_mode) begin
+      for (int plane = 0; plane < COUNT_W; plane++) begin
+        head_any = head_any | head_retest_fail[grant_held][plane];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_valid <= 1'b0;
@@ -167,7 +177,7 @@ module rl_ora_arb
     if (grant_valid && load_ready) begin
       load_lane <= grant_held;
       load_read.info <= head_info[grant_held];
-      load_read.fail <= head_fail[grant_held];
+      load_read.fail <= head_any;
       load_read.received <= head_received[grant_held];
       load_read.read_fail <= head_read_fail[grant_held];
       load_read.retest_fail <= head_retest_fail[grant_held];

@@ -8,6 +8,11 @@ package rl_ora_pkg;
   // Slot op fields the lanes need at read-data time
   typedef struct packed {
     logic              read;
+    logic              retest;
+    logic              data;
+    bg_t               background;
+    logic              shift_right;
+    logic [BIT_W-1:0]  bit_pos;
     logic [ELEM_W-1:0] element;
     logic [OPIX_W-1:0] op_index;
     logic              second;
@@ -15,6 +20,22 @@ package rl_ora_pkg;
     logic              locating;
     logic              locating_muxed;
   } slot_info_t;
+
+  // Context of a queued read that is stored per entry
+  typedef struct packed {
+    logic [ADDR_W-1:0] address;
+    logic [ELEM_W-1:0] element;
+    logic [OPIX_W-1:0] op_index;
+    bg_t               background;
+    logic              second;
+  } entry_info_t;
+
+  // Serial location of a queued read
+  typedef struct packed {
+    logic             shift_right;
+    logic [BIT_W-1:0] position;
+    logic             suspect;
+  } entry_place_t;
 
   // Context of one failing read
   typedef struct packed {
