@@ -1,6 +1,6 @@
-# Lane queue of one comparator lane with retest on: every failing read is held for its
-# retests, merges each of them, leaves its holder once with its class fields intact, and
-# nothing is pushed into a full queue or result store under the scheduler's hold latency
+# Lane queue of one comparator lane with retest on: every failing read takes an entry, counts
+# each of its retests there, is complete once with its class fields intact, and no read finds
+# the queue full under the sequencer's hold latency
 
 [tasks]
 prove
@@ -17,11 +17,14 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top rl_ora_retest_formal rl_pkg.sv rl_ora_pkg.sv rl_ora_lane.sv rl_ora_retest_formal.sv
+read_slang --top rl_ora_retest_formal rl_pkg.sv rl_ora_pkg.sv rl_ora_locate.sv rl_ora_compare.sv rl_ora_store.sv rl_ora_lane.sv rl_ora_retest_formal.sv
 prep -top rl_ora_retest_formal
 
 [files]
 ../rtl/common/rl_pkg.sv
 ../rtl/ora/rl_ora_pkg.sv
+../rtl/ora/rl_ora_locate.sv
+../rtl/ora/rl_ora_compare.sv
+../rtl/ora/rl_ora_store.sv
 ../rtl/ora/rl_ora_lane.sv
 rl_ora_retest_formal.sv

@@ -33,13 +33,14 @@ module rl_ora_retest_formal
 );
 
   localparam int NUM_SLOT = 1;
-  localparam int DEPTH = LANE_QUEUE_DEPTH;
-  localparam int LEVEL_W = $clog2(DEPTH + 2) + 1;
-  localparam int RESULT_DEPTH = 2;
+  localparam int ROWS = LANE_QUEUE_ROWS;
+  localparam int ENTRIES = ROWS / (1 + COUNT_W);
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int LEVEL_W = $clog2(ROWS + 1) + 1;
 
-  // The hold output reaches the lane request through the slot hold register, the sequencer
-  // operation register and the lane request register
-  localparam int HOLD_TO_REQUEST = 3;
+  // The hold output reaches the lane request through the sequencer operation register and
+  // the lane request register
+  localparam int HOLD_TO_REQUEST = 2;
 
   // A read result reaches the sequencer through the slot result register. A passing group
   // lets the next read reach the lane 3 cycles after its last compare, and a failing one
@@ -47,6 +48,9 @@ module rl_ora_retest_formal
   localparam int PASS_TO_REQUEST = 3;
   localparam int FAIL_TO_REQUEST = 4;
   localparam int WAIT_W = 3;
+
+  // The arbiter holds at most this many taken reads, one per stage
+  localparam int ARB_STAGES = 4;
 
   localparam mem_cfg_t CFG = '{
       depth: DEPTH_W'(16),
@@ -74,7 +78,6 @@ module rl_ora_retest_formal
   logic available;
   logic available_second;
   read_info_t head_info;
-  logic [DATA_W-1:0] head_fail;
   logic [RETEST_W-1:0] head_received;
   logic [DATA_W-1:0] head_read_fail;
   logic [COUNT_W-1:0][DATA_W-1:0] head_retest_fail;
@@ -83,8 +86,7 @@ module rl_ora_retest_formal
   logic [BIT_W-1:0] compare_fail_count;
   logic queue_push;
   logic queue_full;
-  logic result_push;
-  logic result_full;
+  logic [1:0] entry_done;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started <= 1'b1;
@@ -127,6 +129,7 @@ module rl_ora_retest_formal
   logic [COLLAR_LAT-1:0] ref_read;
   logic [COLLAR_LAT-1:0] ref_retest;
   logic [COLLAR_LAT-1:0] ref_side;
+  logic [COLLAR_LAT-1:0] ref_data;
   logic [COLLAR_LAT-1:0][WIDTH-1:0] ref_expected;
   logic [COLLAR_LAT-1:0][ADDR_W-1:0] ref_address;
   logic [COLLAR_LAT-1:0][$bits(bg_t)-1:0] ref_background;
@@ -136,12 +139,12 @@ module rl_ora_retest_formal
   logic ref_cmp_retest;
   logic ref_cmp_side;
   logic [WIDTH-1:0] ref_vector;
-  read_info_t ref_info;
+  entry_info_t ref_entry;
   logic ref_fail;
   logic plain_result;
   logic retest_result;
 
-  // Hold latency of the scheduler and sequencer
+  // Hold latency of the sequencer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_seen <= '0;
@@ -150,13 +153,14 @@ module rl_ora_retest_formal
     end
   end
 
-  // Choose what reaches the lane this cycle
-  assign can_issue = running && !stop && issue && !hold_seen[HOLD_TO_REQUEST-1] &&
-      (wait_left == '0);
+  // Choose what reaches the lane this cycle. A lane hold stops only the first read of a group,
+  // and retests and the second read of a double read still go.
+  assign can_issue = running && !stop && issue && (wait_left == '0);
   assign retest_due = (retests_left[0] != '0) || (retests_left[1] != '0);
   assign issue_retest = can_issue && retest_due;
   assign issue_second = can_issue && !retest_due && second_due;
-  assign issue_first = can_issue && !retest_due && !second_due && !group_open;
+  assign issue_first = can_issue && !retest_due && !second_due && !group_open &&
+      !hold_seen[HOLD_TO_REQUEST-1];
   assign issue_read = issue_retest || issue_second || issue_first;
   assign side_now = issue_retest ? (retests_left[0] == '0) : issue_second;
 
@@ -245,9 +249,12 @@ module rl_ora_retest_formal
   // Report the slot quiet only after its run and its reads to the collar
   assign slot_quiet = quiet && !running && (ref_read == '0) && !issue_read;
 
-  // Give the arriving read the side of its own read
+  // Give the arriving read the data, background, side and retest flag of its own request
   always_comb begin
     slot_context = slot_info;
+    slot_context.retest = ref_retest[COLLAR_LAT-1];
+    slot_context.data = ref_data[COLLAR_LAT-1];
+    slot_context.background = bg_t'(ref_background[COLLAR_LAT-1]);
     slot_context.second = ref_side[COLLAR_LAT-1];
   end
 
@@ -255,7 +262,7 @@ module rl_ora_retest_formal
   logic [LEVEL_W-1:0] pushed;
   logic [LEVEL_W-1:0] taken;
 
-  assign take = take_request && available;
+  assign take = take_request && available && (taken < LEVEL_W'(ARB_STAGES));
   assign free = free_request && (taken != '0);
 
   rl_ora_lane #(
@@ -281,7 +288,6 @@ module rl_ora_retest_formal
       .available(available),
       .available_second(available_second),
       .head_info(head_info),
-      .head_fail(head_fail),
       .head_received(head_received),
       .head_read_fail(head_read_fail),
       .head_retest_fail(head_retest_fail),
@@ -290,8 +296,7 @@ module rl_ora_retest_formal
       .compare_fail_count(compare_fail_count),
       .queue_push(queue_push),
       .queue_full(queue_full),
-      .result_push(result_push),
-      .result_full(result_full)
+      .entry_done(entry_done)
   );
 
   // Reference compare: expected data from the request, mismatch at read-data time
@@ -317,47 +322,42 @@ module rl_ora_retest_formal
   always_ff @(posedge clk) begin
     ref_retest <= {ref_retest[COLLAR_LAT-2:0], issue_retest};
     ref_side <= {ref_side[COLLAR_LAT-2:0], side_now};
+    ref_data <= {ref_data[COLLAR_LAT-2:0], data};
     ref_expected <= {ref_expected[COLLAR_LAT-2:0], expected_now};
     ref_address <= {ref_address[COLLAR_LAT-2:0], address};
     ref_background <= {ref_background[COLLAR_LAT-2:0], background};
     ref_vector <= mismatch_now;
     ref_cmp_retest <= ref_retest[COLLAR_LAT-1];
     ref_cmp_side <= ref_side[COLLAR_LAT-1];
-    ref_info <= '0;
-    ref_info.address <= ref_address[COLLAR_LAT-1];
-    ref_info.element <= slot_info.element;
-    ref_info.op_index <= slot_info.op_index;
-    ref_info.background <= bg_t'(ref_background[COLLAR_LAT-1]);
-    ref_info.second <= ref_side[COLLAR_LAT-1];
-    ref_info.retest_mode <= 1'b1;
+    ref_entry.address <= ref_address[COLLAR_LAT-1];
+    ref_entry.element <= slot_info.element;
+    ref_entry.op_index <= slot_info.op_index;
+    ref_entry.background <= bg_t'(ref_background[COLLAR_LAT-1]);
+    ref_entry.second <= ref_side[COLLAR_LAT-1];
   end
 
   assign ref_fail = (ref_vector != '0);
 
-  // Reference holders: a failing read waits for its retests, merging each one
+  // Reference entries: a failing read opens one, its retests count into it, and it is complete
+  // at its last retest result or, after a stop, once its slot is quiet
   logic [1:0][RETEST_W-1:0] held_received;
-  logic ref_push;
-  logic push_side;
-  logic drain_side;
-  logic drain;
   logic [RETEST_W-1:0] received_now;
   logic retest_last;
+  logic drain;
+  logic ref_open;
+  logic [1:0] ref_done;
 
-  assign drain_side = !held[0];
   assign received_now = held_received[ref_cmp_side] + 1'b1;
   assign retest_last = retest_result && (received_now == retest);
-  assign drain = !ref_valid && slot_quiet && held[drain_side] && !queue_full && !result_full;
+  assign drain = !ref_valid && slot_quiet && (held != '0);
+  assign ref_open = plain_result && ref_fail;
 
   always_comb begin
-    ref_push  = 1'b0;
-    push_side = ref_cmp_side;
-    if (plain_result) begin
-      ref_push = held[ref_cmp_side];
-    end else if (retest_result) begin
-      ref_push = retest_last;
+    ref_done = '0;
+    if (retest_last) begin
+      ref_done = 2'd1;
     end else if (drain) begin
-      ref_push  = 1'b1;
-      push_side = drain_side;
+      ref_done = 2'(held[0]) + 2'(held[1]);
     end
   end
 
@@ -365,49 +365,49 @@ module rl_ora_retest_formal
     if (!rst_n) begin
       held <= '0;
       held_received <= '0;
-    end else if (plain_result) begin
-      held[ref_cmp_side] <= ref_fail;
+    end else if (ref_open) begin
+      held[ref_cmp_side] <= 1'b1;
       held_received[ref_cmp_side] <= '0;
     end else if (retest_result) begin
       held[ref_cmp_side] <= !retest_last;
       held_received[ref_cmp_side] <= received_now;
     end else if (drain) begin
-      held[drain_side] <= 1'b0;
+      held <= '0;
     end
   end
 
-  // Count records waiting and taken
+  // Count entries waiting and taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pushed <= '0;
       taken  <= '0;
     end else begin
-      pushed <= pushed + LEVEL_W'(ref_push) - LEVEL_W'(take);
+      pushed <= pushed + LEVEL_W'(ref_open) - LEVEL_W'(take);
       taken  <= taken + LEVEL_W'(take) - LEVEL_W'(free);
     end
   end
 
-  // Follow one failing read, chosen by the solver, from compare through its holder to take
+  // Follow one failing read, chosen by the solver, from compare through its retests to take
   localparam logic [1:0] WATCH_NONE = 2'd0;
-  localparam logic [1:0] WATCH_HELD = 2'd1;
-  localparam logic [1:0] WATCH_QUEUED = 2'd2;
+  localparam logic [1:0] WATCH_OPEN = 2'd1;
+  localparam logic [1:0] WATCH_DONE = 2'd2;
 
   logic [1:0] watch_state;
   logic watch_side;
-  read_info_t watch_info;
+  entry_info_t watch_entry;
   logic [WIDTH-1:0] watch_read;
   bit_counts_t watch_counts;
   bit_counts_t watch_counts_now;
   logic [RETEST_W-1:0] watch_received;
   logic [LEVEL_W-1:0] ahead;
   logic watch_merge;
-  logic watch_leaves;
+  logic watch_closes;
   logic watch_taken;
   logic [WIDTH-1:0] watch_any;
 
-  assign watch_merge = (watch_state == WATCH_HELD) && retest_result && (ref_cmp_side == watch_side);
-  assign watch_leaves = (watch_state == WATCH_HELD) && ref_push && (push_side == watch_side);
-  assign watch_taken = (watch_state == WATCH_QUEUED) && take && (ahead == '0);
+  assign watch_merge = (watch_state == WATCH_OPEN) && retest_result && (ref_cmp_side == watch_side);
+  assign watch_closes = (watch_state == WATCH_OPEN) && ((watch_merge && retest_last) || drain);
+  assign watch_taken = (watch_state == WATCH_DONE) && take && (ahead == '0);
 
   always_comb begin
     watch_counts_now = watch_counts;
@@ -429,63 +429,52 @@ module rl_ora_retest_formal
       watch_state <= WATCH_NONE;
       ahead <= '0;
     end else if (watch_state == WATCH_NONE) begin
-      if (plain_result && ref_fail && watch_now) begin
-        watch_state <= WATCH_HELD;
+      if (ref_open && watch_now) begin
+        watch_state <= WATCH_OPEN;
         watch_side <= ref_cmp_side;
-        watch_info <= ref_info;
+        watch_entry <= ref_entry;
         watch_read <= ref_vector;
         watch_counts <= '0;
         watch_received <= '0;
-      end
-    end else if (watch_state == WATCH_HELD) begin
-      watch_counts <= watch_counts_now;
-      if (watch_merge) begin
-        watch_received <= watch_received + 1'b1;
-      end
-      if (watch_leaves) begin
-        watch_state <= WATCH_QUEUED;
         ahead <= pushed - LEVEL_W'(take);
       end
     end else if (watch_taken) begin
       watch_state <= WATCH_NONE;
-    end else if (take) begin
-      ahead <= ahead - 1'b1;
+    end else begin
+      watch_counts <= watch_counts_now;
+      if (watch_merge) begin
+        watch_received <= watch_received + 1'b1;
+      end
+      if (watch_closes) begin
+        watch_state <= WATCH_DONE;
+      end
+      if (take) begin
+        ahead <= ahead - 1'b1;
+      end
     end
   end
 
-  // Queue and store state that the induction needs, from the pointers of the lane
-  localparam int PTR_W = $clog2(DEPTH);
-
-  function automatic logic [PTR_W-1:0] wrap_add(logic [PTR_W-1:0] base, logic [LEVEL_W-1:0] offset);
-    logic [LEVEL_W:0] sum;
-    sum = (LEVEL_W + 1)'(base) + (LEVEL_W + 1)'(offset);
-    return PTR_W'((sum >= (LEVEL_W + 1)'(DEPTH)) ? sum - (LEVEL_W + 1)'(DEPTH) : sum);
-  endfunction
-
-  function automatic logic [LEVEL_W-1:0] wrap_offset(logic [PTR_W-1:0] index,
-                                                     logic [PTR_W-1:0] base);
-    return (index >= base) ? LEVEL_W'(index - base) : LEVEL_W'(index + DEPTH - base);
-  endfunction
-
-  logic [PTR_W-1:0] watch_index;
-  logic watch_result_index;
+  // Lane state that the induction needs
+  logic [ENTRY_W-1:0] write_entry;
+  logic [ENTRY_W-1:0] take_entry;
+  logic [ENTRY_W-1:0] watch_index;
+  logic [1:0] open_count;
   logic [COLLAR_LAT-1:0] dut_retest;
-  logic [COLLAR_LAT-1:0] dut_read;
-
-  assign watch_index = wrap_add(dut.take_ptr, ahead);
-  assign watch_result_index = dut.result_take_ptr ^ ahead[0];
-
-  always_comb begin
-    for (int stage = 0; stage < COLLAR_LAT; stage++) begin
-      dut_retest[stage] = dut.stage[stage].retest;
-    end
-  end
-
-  // Reads between the request and the compare
   logic [2:0] plain_in_flight;
   logic [1:0][2:0] retests_in_flight;
   logic [1:0] plain_side_in_flight;
 
+  assign write_entry = dut.u_store.write_ptr[ENTRY_W-1:0];
+  assign take_entry  = dut.u_store.take_ptr[ENTRY_W-1:0];
+  assign watch_index = take_entry + ENTRY_W'(ahead);
+  assign open_count  = 2'(held[0]) + 2'(held[1]);
+
+  // Rows of one entry
+  function automatic logic [WIDTH-1:0] entry_row(logic [ENTRY_W-1:0] index, int plane);
+    return dut.u_store.rows[{index, 2'(plane)}];
+  endfunction
+
+  // Reads between the request and the compare
   always_comb begin
     plain_in_flight = 3'(ref_valid && !ref_cmp_retest);
     retests_in_flight = '0;
@@ -506,12 +495,11 @@ module rl_ora_retest_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // Pipelines and the sequencer model
-      assert (dut.stage_read == ref_read);
-      assert ((dut_retest & ref_read) == (ref_retest & ref_read));
-      assert (dut.cmp_valid == ref_valid);
-      assert (!ref_valid || dut.cmp_retest == ref_cmp_retest);
-      assert (!ref_valid || dut.cmp_info.second == ref_cmp_side);
-      assert (!ref_valid || dut.cmp_vector == ref_vector);
+      assert (dut.u_compare.stage_read == ref_read);
+      assert (dut.u_compare.slot == '0);
+      assert (dut.u_compare.cmp_valid == ref_valid);
+      assert (!ref_valid || dut.u_compare.cmp_retest == ref_cmp_retest);
+      assert (!ref_valid || dut.u_compare.cmp_second == ref_cmp_side);
       assert (3'(reads_left) == (group_open ? plain_in_flight : 3'd0));
       assert (!second_due || group_open);
       assert (reads_left <= (second_due ? 2'd1 : 2'd2));
@@ -550,63 +538,63 @@ module rl_ora_retest_formal
         end
       end
 
-      // Holders against the reference
-      assert (dut.holder_valid == held);
+      // Open entries, counts and pointers against the reference
+      assert (dut.u_store.open_valid == held);
+      assert (dut.u_store.untaken == (LEVEL_W - 1)'(pushed));
+      assert (dut.u_store.in_arbiter == 3'(taken));
+      assert (write_entry == take_entry + ENTRY_W'(pushed));
+      assert (pushed >= LEVEL_W'(open_count));
+      assert (lane_hold == (pushed + LEVEL_W'(ref_open) >= LEVEL_W'(ENTRIES - 1)));
+      assert (32'(pushed) + 32'(plain_in_flight) + 32'(second_due) <= 32'(ENTRIES));
+      if (running && !group_open && wait_left == '0 && !hold_seen[HOLD_TO_REQUEST-1]) begin
+        assert (pushed == '0 || retest_due);
+      end
+      assert (dut.u_store.cmp_written == (ref_valid && !ref_cmp_retest));
+      if (held == 2'b11) begin
+        assert (dut.u_store.open_ptr[0] == write_entry - ENTRY_W'(2));
+        assert (dut.u_store.open_ptr[1] == write_entry - ENTRY_W'(1));
+      end
       for (int side = 0; side < 2; side++) begin
         if (held[side]) begin
-          assert (dut.holder_received[side] == held_received[side]);
+          if (held != 2'b11) begin
+            assert (dut.u_store.open_ptr[side] == write_entry - ENTRY_W'(1));
+          end
+          assert (dut.u_store.received[dut.u_store.open_ptr[side]] == held_received[side]);
           assert (held_received[side] < retest);
-          assert (dut.holder_info[side].retest_mode);
-          assert (dut.holder_info[side].second == 1'(side));
-          assert (dut.holder_slot[side] == '0);
         end
       end
 
-      // Queue and result store pointers
-      assert (dut.untaken == (LEVEL_W - 1)'(pushed));
-      assert (dut.occupied == (LEVEL_W - 1)'(pushed + taken));
-      assert (dut.write_ptr == wrap_add(dut.take_ptr, pushed));
-      assert (dut.take_ptr == wrap_add(dut.free_ptr, taken));
-      assert (int'(dut.write_ptr) < DEPTH && int'(dut.take_ptr) < DEPTH);
-      assert (int'(dut.free_ptr) < DEPTH);
-      assert (int'(dut.occupied) <= RESULT_DEPTH);
-      assert (dut.result_occupied == 3'(dut.occupied));
-      assert (dut.result_write_ptr == (dut.result_free_ptr ^ dut.occupied[0]));
-      assert (dut.result_take_ptr == (dut.result_free_ptr ^ taken[0]));
-      for (int index = 0; index < DEPTH; index++) begin
-        if (wrap_offset(PTR_W'(index), dut.free_ptr) < pushed + taken) begin
-          assert (dut.queue_entry[index].retest_mode);
+      // The read at the compare stage sits in the entry after the queued ones
+      if (plain_result) begin
+        assert (entry_row(write_entry, 0) == ref_vector);
+        for (int plane = 1; plane <= COUNT_W; plane++) begin
+          assert (entry_row(write_entry, plane) == '0);
         end
+        assert (dut.u_store.entry[write_entry] == ref_entry);
       end
 
-      // The watched read in its holder and in the queue
-      if (watch_state == WATCH_HELD) begin
+      // The watched read in its entry, open or complete
+      assert (watch_state != 2'd3);
+      if (watch_state != WATCH_NONE) begin
+        assert (ahead < pushed);
+        assert (entry_row(watch_index, 0) == watch_read);
+        for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          for (int plane = 0; plane < COUNT_W; plane++) begin
+            assert (entry_row(watch_index, plane + 1) [bit_index] ==
+                    watch_counts_now[bit_index][plane]);
+          end
+        end
+        assert (dut.u_store.entry[watch_index] == watch_entry);
+        assert (dut.u_store.received[watch_index] == watch_received);
+      end
+      if (watch_state == WATCH_OPEN) begin
         assert (held[watch_side]);
         assert (watch_received == held_received[watch_side]);
-        assert (dut.holder_info[watch_side] == watch_info);
-        assert (dut.holder_read_fail[watch_side] == watch_read);
-        for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-          for (int plane = 0; plane < COUNT_W; plane++) begin
-            assert (dut.holder_count[watch_side][plane][bit_index] ==
-                    watch_counts[bit_index][plane]);
-          end
-        end
+        assert (dut.u_store.open_ptr[watch_side] == watch_index);
+        assert (ahead >= pushed - LEVEL_W'(open_count));
       end
-      if (watch_state == WATCH_QUEUED) begin
-        assert (dut.queue_fail[watch_index] == watch_any);
-        assert (dut.queue_entry[watch_index].address == watch_info.address);
-        assert (dut.queue_entry[watch_index].element == watch_info.element);
-        assert (dut.queue_entry[watch_index].op_index == watch_info.op_index);
-        assert (dut.queue_entry[watch_index].background == watch_info.background);
-        assert (dut.queue_entry[watch_index].second == watch_info.second);
-        assert (dut.result_received[watch_result_index] == watch_received);
-        assert (dut.result_read_fail[watch_result_index] == watch_read);
-        for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-          for (int plane = 0; plane < COUNT_W; plane++) begin
-            assert (dut.result_count[watch_result_index][plane][bit_index] ==
-                    watch_counts[bit_index][plane]);
-          end
-        end
+      if (watch_state == WATCH_DONE) begin
+        assert (ahead < pushed - LEVEL_W'(open_count));
       end
     end
   end
@@ -618,36 +606,32 @@ module rl_ora_retest_formal
       assert (result_valid == ref_valid);
       assert (result_fail == (ref_valid && ref_fail));
 
-      // Retests come only for a read held in this lane
+      // Retests come only for an open read, and a new read meets no open read of its side
       assert (!retest_result || held[ref_cmp_side]);
+      assert (!plain_result || !held[1]);
+      assert (!plain_result || ref_cmp_side || !held[0]);
 
-      // Every failing read enters the queue once, merged with its retests, nothing else enters
-      assert (queue_push == ref_push);
+      // Every failing read takes an entry, none finds the queue full
+      assert (queue_push == ref_open);
       assert (!queue_push || !queue_full);
-      assert (result_push == queue_push);
-      assert (!result_push || !result_full);
 
-      // Entries waiting and entries taken match the reads counted
-      assert (available == (pushed != '0));
-      assert ((LEVEL_W + 1)'(pushed) + (LEVEL_W + 1)'(taken) <= (LEVEL_W + 1)'(DEPTH));
+      // A read is complete exactly at its last retest result, or after a stop when its slot
+      // is quiet, and nothing else completes
+      assert (entry_done == ref_done);
 
-      // A held read leaves in the cycle of its last retest result
-      assert (!(watch_state == WATCH_HELD) || watch_received < retest);
-      if (watch_merge && received_now == retest) begin
-        assert (watch_leaves);
-      end
+      // Complete entries are offered, oldest first
+      assert (available == (pushed > LEVEL_W'(open_count)));
+      assert (available_second == (pushed > LEVEL_W'(open_count) + LEVEL_W'(1)));
+      assert ((LEVEL_W + 1)'(pushed) <= (LEVEL_W + 1)'(ENTRIES));
 
       // The watched read leaves in order with its class fields intact
-      assert (!(watch_state == WATCH_QUEUED) || ahead < pushed);
       if (watch_taken) begin
-        assert (head_info.address == watch_info.address);
-        assert (head_info.element == watch_info.element);
-        assert (head_info.op_index == watch_info.op_index);
-        assert (head_info.background == watch_info.background);
-        assert (head_info.second == watch_info.second);
+        assert (head_info.address == watch_entry.address);
+        assert (head_info.element == watch_entry.element);
+        assert (head_info.op_index == watch_entry.op_index);
+        assert (head_info.background == watch_entry.background);
+        assert (head_info.second == watch_entry.second);
         assert (head_info.retest_mode);
-        assert (head_fail[WIDTH-1:0] == watch_any);
-        assert (head_fail[DATA_W-1:WIDTH] == '0);
         assert (head_received == watch_received);
         assert (head_read_fail[WIDTH-1:0] == watch_read);
         assert (head_read_fail[DATA_W-1:WIDTH] == '0);
@@ -665,11 +649,12 @@ module rl_ora_retest_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (watch_taken && watch_received == retest && retest == RETEST_W'(MAX_RETEST) &&
-             watch_info.second);
+             watch_entry.second);
       cover (watch_taken && watch_read != '0 && watch_counts[0] != '0 && !watch_read[0]);
       cover (watch_taken && watch_received < retest);
-      cover (lane_hold && queue_push);
-      cover (dut.result_occupied == 3'(RESULT_DEPTH) && held == 2'b11);
+      cover (watch_taken && watch_any == '1);
+      cover (lane_hold && issue_retest);
+      cover (pushed == LEVEL_W'(ENTRIES) && held == 2'b11);
       cover (drain);
     end
   end
