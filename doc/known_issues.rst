@@ -27,17 +27,16 @@ Design
        ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
        word, where the confirmation run fails as the model predicts.
    * - Size of the block
-     - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
+     - At full size the block synthesized to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
-       The comparator lanes hold 125,513 flops, 4,926 in a 144-bit lane: each lane stores
-       its failing vectors at its own width (one bit for a serial lane) in 12 queue entries
-       (9 reads in flight plus the hold level of 3), two retest holders and two
-       result-store entries, with a 3-bit retest count per bit. The 64 collars take 707,297
+       The comparator lanes held 125,513 flops then, 4,926 in a 144-bit lane with 12 queue
+       entries, two retest holders and two result-store entries. The lanes now keep 8 rows
+       at their own width (one bit for a serial lane), shared by the queue and the retest
+       counts, and take the context that all lanes of a slot share from the slot's delay
+       line. ``make synth`` has not been run on them yet. The 64 collars take 707,297
        cells, about 11,000 cells and 270 flops per collar, so mostly combinational logic;
        which part of the collar it is has not been analysed. The fail
-       arbiter is sized at the widest parallel lane (144 bits in the default build). Cutting
-       the lanes further needs an architecture change, such as sharing the retest holders
-       with the result store.
+       arbiter is sized at the widest parallel lane (144 bits in the default build).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy
@@ -120,10 +119,12 @@ Checks not yet run or not yet passing
      - Two proofs of ``make formal`` are bounded (see Formal proofs in Verification): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The other proofs are unbounded.
-   * - Lane queue proof with retest on
-     - The retest proof covers one parallel lane of width 2 with a retest count of 1 or 2.
-       Serial lanes, wider lanes and retest counts of 3 to 7 are checked by the bound
-       checker in simulation only.
+   * - Lane queue proofs
+     - The queue and retest proofs cover one parallel lane of width 2, the retest proof with
+       a retest count of 1 or 2. Serial lanes, wider lanes and retest counts of 3 to 7 are
+       checked by the bound checker in simulation only. That the queue offers each read with
+       its fields intact and in order is proved, and checked in simulation only through the
+       records that the model predicts.
    * - Coverage of the 64-memory builds
      - The ``many`` and ``default`` testbench builds run without coverage instrumentation,
        because instrumented they come to about 370 MB of C++ each, which does not compile

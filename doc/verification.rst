@@ -504,22 +504,24 @@ Proofs and depths
        FIFO, in the pipeline and dropped, through merges, saturation and pops.
      - smtbmc, bounded, depth 11
    * - ``rl_ora_queue`` ``prove``
-     - One parallel comparator lane of width 2 with retest off and its full lane queue.
-     - Every failing read enters the queue exactly once, none is dropped while reads stop
-       within the hold latency, and each leaves in order with its mismatch vector and
-       address.
-     - smtbmc k-induction of depth 24, unbounded
+     - One parallel comparator lane of width 2 with retest off, its 8 queue rows and an
+       arbiter that holds up to 4 taken reads.
+     - Every failing read enters the queue exactly once, none finds it full while reads
+       stop within the hold latency, nothing else enters, and each leaves in order with its
+       mismatch vector, address, element, operation, background and second-read flag.
+     - smtbmc k-induction of depth 12, unbounded
    * - ``rl_ora_retest`` ``prove``
      - One parallel comparator lane of width 2 with retest on, a retest count of 1 or 2
        chosen by the solver and held for the trace, single and double reads, stop at any
-       cycle and any arbiter.
-     - Every failing read enters its holder once, merges each of its retest results into
-       its own holder, and enters the queue exactly once, in the cycle of its last retest
-       result or, after a stop, when a new read takes its holder or its slot is quiet.
-       Nothing else enters the queue. A read leaves the queue in order with its address,
-       element, operation, background, second-read flag, failing bits, read vector,
-       retest count and per-bit failing retest counts intact. No push meets a full queue
-       or a full result store while reads and retests stop within the hold latency.
+       cycle and an arbiter that holds up to 4 taken reads.
+     - Every failing read takes a queue entry once and counts each of its retest results
+       in its own entry. The entry is complete exactly once, in the cycle of its last
+       retest result or, after a stop, once its slot is quiet, and nothing else completes.
+       Retests come only for an open read, and no new read meets an open read of its own
+       side. Only complete entries are offered, in order, each with its address, element,
+       operation, background, second-read flag, read vector, retest count and per-bit
+       failing retest counts intact. No read finds the queue full while first reads stop
+       within the hold latency.
      - smtbmc k-induction of depth 12, unbounded
    * - ``rl_completion`` ``prove``
      - Command executor with a watchdog of up to 3 cycles and run and repair sides that end
@@ -539,23 +541,24 @@ Proofs and depths
 
 The harness rules are those of the neighbouring units: configuration registers hold still
 while a run is busy (the lock of the register file), a sequencer steps its positions in
-order and stalls at will, reads stop three cycles after a lane raises its hold (the slot
-hold register, the sequencer operation register and the lane request register), and the
-arbiter takes only what a lane offers and frees what it took. The completion proof also
-asserts the order of the commands in the executor queue (sequence number, opcode and source
-of every waiting entry and of the running command), because the k-induction needs these
-invariants to close. They are proved together with the properties and are never assumed.
+order and stalls at will, reads stop two cycles after a lane raises its hold (the sequencer
+operation register and the lane request register), and the arbiter takes only what a lane
+offers and frees what it took. The completion proof also asserts the order of the commands
+in the executor queue (sequence number, opcode and source of every waiting entry and of the
+running command), because the k-induction needs these invariants to close. They are proved together with the properties and are never assumed.
 The retest proof plays the sequencer as seen from one lane. After a read, or after the
 second read of a double read, nothing is sent until its results are known. A group whose
 reads all passed sends its next read 3 cycles after its last compare at the earliest. A
 failing group sends its first retest 4 cycles after that compare (the slot result
 register, the retest counter, the sequencer operation register and the lane request
 register). The retests of the first read go before those of the second, only to a read
-that failed in this lane, and any of them may be delayed. A stop drops the retests not yet
-sent. A new run starts only when the lane is idle, and the slot is reported quiet only
-after its run has ended and its last read has reached the compare. The harness keeps its
-own holders and counts as the reference and asserts the holder, queue and result-store
-state of the lane against them, because the k-induction needs these invariants to close.
+that failed in this lane, and any of them may be delayed. A lane hold stops only the first
+read of a group, never a retest or a second read. A stop drops the retests not yet sent. A
+new run starts only when no read of the lane is open or in flight, and the slot is reported
+quiet only after its run has ended and its last read has reached the compare. The harness
+keeps its own open reads, counts and queue order as the reference and asserts the entries,
+pointers and rows of the lane against them, because the k-induction needs these invariants
+to close.
 
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -574,10 +577,12 @@ Assertions in simulation
      - Unique keys, occupancy, observation conservation through the log and through
        readout, drops counted and flagged
    * - ``rl_ora_checker``
-     - No push into a full lane queue or retest result store, at most two failing reads of a
-       lane outside its queue and none when the lane is idle, a read queued exactly at its
-       last retest result and never at an earlier one, conservation of failing bits from
-       the comparators to the log
+     - No failing read without a lane queue row, at most two failing reads of a lane not yet
+       complete and none when the lane is idle, a read complete at its compare with retest
+       off, exactly at its last retest result with retest on and never at an earlier one,
+       retest results only for an open read, a retest count and a run start only on idle
+       lanes, one slot per lane while its reads are in flight, conservation of failing bits
+       from the comparators to the log
    * - ``rl_access_checker``
      - APB transfers end within their bound, malformed command writes are rejected and
        never queued, runs end within the watchdog and the stop time, one completion record
