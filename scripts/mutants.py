@@ -11,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -21,9 +22,8 @@ TOTAL = 30
 MAX_WAIVED = 2
 KEYS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
-# Mutant builds: lighter C++ optimization, and one object per generated file so that the
-# compiler cache reuses every object the mutant leaves unchanged
-MAKE_FLAGS = "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Mutant builds: one object per generated file, so that the compiler cache reuses every
+# object that the mutant leaves unchanged
 VERILATOR_FLAGS = ["--output-groups", "0"]
 
 # Mutant watchdog: a multiple of the clean run's cycle count, with a floor
@@ -214,7 +214,6 @@ def load_runner():
     spec = importlib.util.spec_from_file_location("run_tests", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
-    module.MAKE_FLAGS = MAKE_FLAGS + (" OBJCACHE=ccache" if shutil.which("ccache") else "")
     return module
 
 
@@ -268,28 +267,31 @@ def build_command(runner, config, args):
 
 
 def run_build(command, out, pool, runner):
-    """Verilate with one slot of the pool, then compile with as many slots as it gives."""
+    """Verilate with one slot of the pool, then compile with as many slots as it gives.
+    Return whether it built, its wall time, the first error and its CPU seconds."""
     start = time.time()
     log = Path(out) / "build.log"
+    compile_cpu = 0.0
     token = pool.acquire()
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-            if result.returncode == 0:
+            code, verilate_cpu, _ = runner.run_measured(command, cwd=ROOT, stdout=handle,
+                                                        stderr=subprocess.STDOUT)
+            if code == 0:
                 handle.flush()
-                result = subprocess.run(
+                code, compile_cpu, _ = runner.run_measured(
                     ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"]
-                    + runner.MAKE_FLAGS.split(), stdout=handle, stderr=subprocess.STDOUT,
+                    + runner.make_options(), stdout=handle, stderr=subprocess.STDOUT,
                     env=pool.make_environment())
     finally:
         pool.release(token)
-    ok = result.returncode == 0 and (Path(out) / "Vtb_top").exists()
+    ok = code == 0 and (Path(out) / "Vtb_top").exists()
     detail = ""
     if not ok:
         lines = log.read_text(errors="replace").splitlines()
         errors = [text for text in lines if "%Error" in text or "error:" in text]
         detail = (errors or lines[-1:] or ["no output"])[0].strip()
-    return ok, time.time() - start, detail
+    return ok, time.time() - start, detail, (verilate_cpu, compile_cpu)
 
 
 def parse_test(row):
@@ -317,7 +319,27 @@ def mutate(row, number, work):
     return copy
 
 
-def run_mutant(row, number, runner, base_command, clean, build_dir, pool):
+class CpuTally:
+    """Add up CPU seconds by kind of work from several threads."""
+
+    KINDS = ["clean verilate", "clean compile", "clean runs", "mutant verilate",
+             "mutant compile", "mutant runs"]
+
+    def __init__(self):
+        self.seconds = dict.fromkeys(self.KINDS, 0.0)
+        self.lock = threading.Lock()
+
+    def add(self, kind, seconds):
+        with self.lock:
+            self.seconds[kind] += seconds
+
+    def report(self):
+        for kind in self.KINDS:
+            print(f"mutants: CPU seconds {kind:16} {self.seconds[kind]:8.0f}")
+        print(f"mutants: CPU seconds {'all':16} {sum(self.seconds.values()):8.0f}", flush=True)
+
+
+def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally):
     """Build one mutant for its test's configuration, run the test and name the outcome."""
     name, config, seed = parse_test(row)
     work = Path(build_dir) / f"m{row['id']}"
@@ -342,11 +364,14 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool):
             token = str(out)
         command.append(token)
     if swapped != 1:
-        return "error", f"{row['file']} is not a source of the {config} build", 0.0
+        return "error", f"{row['file']} is not a source of the {config} build", 0.0, 0.0
 
-    ok, build_time, detail = run_build(command, out, pool, runner)
+    ok, build_time, detail, (verilate_cpu, compile_cpu) = run_build(command, out, pool, runner)
+    tally.add("mutant verilate", verilate_cpu)
+    tally.add("mutant compile", compile_cpu)
+    cpu = verilate_cpu + compile_cpu
     if not ok:
-        return "build-error", detail, build_time
+        return "build-error", detail, build_time, cpu
 
     plusargs = listed_plusargs(runner, name, config, seed)
     cycles, elapsed = clean
@@ -354,14 +379,17 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool):
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
     args = runner_args(work, max(600, int(20 * elapsed)))
     (work / "logs").mkdir(exist_ok=True)
-    _, _, _, passed, reason, run_time, _ = runner.run_one((name, config, seed, plusargs), args,
-                                                           pool)
+    _, _, _, passed, reason, run_time, _, run_cpu = runner.run_one(
+        (name, config, seed, plusargs), args, pool)
+    tally.add("mutant runs", run_cpu)
     total = build_time + run_time
+    cpu += run_cpu
     if passed:
-        return "survived", "", total
+        return "survived", "", total, cpu
     if run_time >= args.timeout:
-        return "timeout", f"no end within {args.timeout} s of wall clock, which is no kill", total
-    return "killed", reason, total
+        return ("timeout", f"no end within {args.timeout} s of wall clock, which is no kill",
+                total, cpu)
+    return "killed", reason, total, cpu
 
 
 def run(args):
@@ -413,25 +441,39 @@ def run(args):
     print(f"mutants: clean builds of {', '.join(configs)}, then every mutant, with {slots}",
           flush=True)
 
+    tally = CpuTally()
+
     def clean_build(config):
-        ok, seconds, detail = run_build(commands[config], clean_args.build_dir / config, pool,
-                                        runner)
-        print(f"clean build {config}: {'ok' if ok else 'FAILED: ' + detail} ({seconds:.0f} s)",
-              flush=True)
+        # Build the dispatch of every test that a row names on this configuration, so that
+        # each mutant of the configuration shares the clean build's C++ for unchanged code
+        if config not in runner.UNITS:
+            names = {name for name, test_config, _ in tests if test_config == config}
+            problems = runner.select_tests(names, runner.selection_folder(
+                clean_args.build_dir / config))
+            if problems:
+                print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
+                return False
+        ok, seconds, detail, (verilate_cpu, compile_cpu) = run_build(
+            commands[config], clean_args.build_dir / config, pool, runner)
+        tally.add("clean verilate", verilate_cpu)
+        tally.add("clean compile", compile_cpu)
+        print(f"clean build {config}: {'ok' if ok else 'FAILED: ' + detail} ({seconds:.0f} s, "
+              f"verilate {verilate_cpu:.0f} CPU s, compile {compile_cpu:.0f} CPU s)", flush=True)
         return ok
 
     def clean_run(key):
         name, config, seed = key
         plusargs = listed_plusargs(runner, name, config, seed)
-        _, _, _, passed, reason, elapsed, _ = runner.run_one((name, config, seed, plusargs),
-                                                             clean_args, pool)
+        _, _, _, passed, reason, elapsed, _, cpu = runner.run_one(
+            (name, config, seed, plusargs), clean_args, pool)
+        tally.add("clean runs", cpu)
         log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
         cycles = clean_cycles(log)
         if passed and cycles is None and config not in runner.UNITS:
             passed, reason = False, "no cycle count printed"
         note = f", {cycles} cycles" if cycles is not None else ""
         print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
-              f"({elapsed:.1f} s{note})", flush=True)
+              f"({elapsed:.1f} s, {cpu:.1f} CPU s{note})", flush=True)
         return passed, (cycles, elapsed)
 
     # Threads mostly wait for slots of the pool, which is what limits the load
@@ -468,14 +510,16 @@ def run(args):
                                                        "the test fails without the mutant")
                                 continue
                             job = threads.submit(run_mutant, row, places[row["id"]], runner,
-                                                 commands[key[1]], measured, build_dir, pool)
+                                                 commands[key[1]], measured, build_dir, pool,
+                                                 tally)
                             mutants[job] = row
                             pending.add(job)
                         continue
                     row = mutants[future]
-                    state, detail, seconds = future.result()
+                    state, detail, seconds, cpu = future.result()
                     outcomes[row["id"]] = (state, detail)
-                    print(f"mutant {row['id']} done: {state} ({seconds:.0f} s)", flush=True)
+                    print(f"mutant {row['id']} done: {state} ({seconds:.0f} s, {cpu:.0f} CPU s)",
+                          flush=True)
                     if state == "killed" and not args.keep:
                         shutil.rmtree(build_dir / f"m{row['id']}", ignore_errors=True)
     finally:
@@ -496,6 +540,7 @@ def run(args):
         place = f"{row['file']}:{places.get(row['id'], row['line'])}"
         text = f": {detail}" if detail else ""
         print(f"mutant {row['id']:>2} {place} {row['test']}: {state}{tag}{text}")
+    tally.report()
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
     verdict = "FAILED" if failures else "ok"
     print(f"mutants: {verdict}, {summary}, {failures} not accepted, "

@@ -7,6 +7,7 @@ import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -69,9 +70,19 @@ TB_FILES = [
 ]
 
 COVER_LIST = ROOT / "dv" / "cover" / "cover.f"
+TEST_FOLDER = ROOT / "dv" / "tests"
+
+# A test's dispatch process: its label, then the name it takes, up to the first line "end"
+DISPATCH_START = re.compile(r"^initial begin : run_(\w+)\s*$")
+DISPATCH_NAME = re.compile(r'^\s*if \(test_name == "(\w+)"\) begin\s*$')
 
 # Files whose content decides whether a finished suite run is still current
 STAMP_FOLDERS = ["rtl", "dv", "lint"]
+
+
+def make_options():
+    """Return the make options of a build, with the compiler cache when it is installed."""
+    return MAKE_OPTIONS + (["OBJCACHE=ccache"] if shutil.which("ccache") else [])
 
 
 def inherited_pool():
@@ -134,12 +145,25 @@ class JobServer:
             self.path.unlink(missing_ok=True)
 
 
-def run_measured(command, **options):
-    """Run a command and return its exit code and the CPU seconds of it and its children."""
+def run_measured(command, timeout=None, **options):
+    """Run a command and return its exit code, the CPU seconds of it and its children, and
+    whether it was killed at the time-out."""
     process = subprocess.Popen(command, **options)
-    _, status, usage = os.wait4(process.pid, 0)
+    deadline = None if timeout is None else time.time() + timeout
+    flags = 0 if timeout is None else os.WNOHANG
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, flags)
+        if pid:
+            break
+        if time.time() > deadline:
+            process.kill()
+            timed_out = True
+            flags = 0
+            continue
+        time.sleep(0.05)
     process.returncode = os.waitstatus_to_exitcode(status)
-    return process.returncode, usage.ru_utime + usage.ru_stime
+    return process.returncode, usage.ru_utime + usage.ru_stime, timed_out
 
 
 def rtl_sources(override):
@@ -212,6 +236,47 @@ def input_digest(args):
     return digest.hexdigest()
 
 
+def select_tests(names, folder):
+    """Copy the test sources into a folder, leaving out the dispatch process of every test
+    that is not named. The test tasks that no process calls are then not compiled at all,
+    which takes most of the C++ out of a build that runs few tests. The left-out lines are
+    blanked, so line numbers stay as in the sources. Return the problems found."""
+    folder.mkdir(parents=True, exist_ok=True)
+    kept = {}
+    for path in sorted(TEST_FOLDER.glob("*.sv*")):
+        lines = path.read_text().splitlines(keepends=True)
+        index = 0
+        while index < len(lines):
+            start = DISPATCH_START.match(lines[index])
+            if not start:
+                index += 1
+                continue
+            end = index + 1
+            while end < len(lines) and lines[end].rstrip() != "end":
+                end += 1
+            taken = [m.group(1) for m in map(DISPATCH_NAME.match, lines[index:end]) if m]
+            if taken == [start.group(1)]:
+                kept.setdefault(taken[0], 0)
+                if taken[0] in names:
+                    kept[taken[0]] += 1
+                else:
+                    for number in range(index, end + 1):
+                        lines[number] = "\n"
+            index = end + 1
+        target = folder / path.name
+        text = "".join(lines)
+        if not target.exists() or target.read_text() != text:
+            target.write_text(text)
+    return [f"test {name} has no dispatch process" for name in sorted(names) if name not in kept] \
+        + [f"test {name} has {count} dispatch processes" for name, count in sorted(kept.items())
+           if count > 1]
+
+
+def selection_folder(out):
+    # Keep the copy under a dv/tests folder, where the testbench waivers apply
+    return Path(out) / "dv" / "tests"
+
+
 def covered(args, config):
     """Return whether a configuration is built and run with coverage."""
     return args.coverage and config not in UNCOVERED_CONFIGS
@@ -243,7 +308,8 @@ def top_command(config, out, args):
     ]
     if args.include_first:
         command.append(f"+incdir+{args.include_first}")
-    command += [f"+incdir+{ROOT / 'dv' / 'tb'}", f"+incdir+{ROOT / 'dv' / 'tests'}"]
+    command += [f"+incdir+{selection_folder(out)}", f"+incdir+{ROOT / 'dv' / 'tb'}",
+                f"+incdir+{TEST_FOLDER}"]
     command += [f"+define+{name}" for name in CONFIGS[config]]
     if covered(args, config):
         command += COVERAGE_OPTIONS
@@ -260,38 +326,48 @@ def top_command(config, out, args):
     return command
 
 
-def build(config, turn, args, jobs):
-    """Verilate one configuration, then compile it with slots from the shared pool."""
+def build(config, turn, args, jobs, names):
+    """Verilate one configuration with the dispatch of the named tests only, then compile it
+    with slots from the shared pool."""
     out = build_folder(args, config)
     out.mkdir(parents=True, exist_ok=True)
-    command = unit_command(config, out, args) if config in UNITS else top_command(config, out, args)
     log = out / "build.log"
+    if config in UNITS:
+        command = unit_command(config, out, args)
+    else:
+        command = top_command(config, out, args)
+        problems = select_tests(names, selection_folder(out))
+        if problems:
+            print(f"build {config}: FAILED, " + "; ".join(problems), flush=True)
+            return False, 0.0, 0.0
     queued = time.time()
     compile_cpu = 0.0
     token = jobs.acquire_in_turn(turn)
     start = time.time()
     try:
         with open(log, "w") as handle:
-            code, _ = run_measured(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            code, verilate_cpu, _ = run_measured(command, cwd=ROOT, stdout=handle,
+                                                 stderr=subprocess.STDOUT)
             verilated = time.time()
             if code == 0:
                 handle.flush()
-                code, compile_cpu = run_measured(
-                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + MAKE_OPTIONS,
+                code, compile_cpu, _ = run_measured(
+                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + make_options(),
                     stdout=handle, stderr=subprocess.STDOUT, env=jobs.make_environment())
     finally:
         jobs.release(token)
     ok = code == 0 and (out / "Vtb_top").exists()
     done = time.time()
     print(f"build {config}: {'ok' if ok else 'FAILED'} ({done - queued:.0f} s: wait "
-          f"{start - queued:.0f} s, verilate {verilated - start:.0f} s, compile "
-          f"{done - verilated:.0f} s using {compile_cpu:.0f} CPU s)", flush=True)
+          f"{start - queued:.0f} s, verilate {verilated - start:.0f} s using "
+          f"{verilate_cpu:.0f} CPU s, compile {done - verilated:.0f} s using "
+          f"{compile_cpu:.0f} CPU s)", flush=True)
     if not ok:
         lines = log.read_text(errors="replace").splitlines()
         errors = [l for l in lines if "%Error" in l or "error:" in l][:10]
         for line in errors or lines[-10:]:
             print(f"  {line}", flush=True)
-    return ok
+    return ok, verilate_cpu, compile_cpu
 
 
 def run_one(test, args, jobs):
@@ -309,33 +385,31 @@ def run_one(test, args, jobs):
     start = time.time()
     try:
         with open(log, "w") as handle:
-            try:
-                code = subprocess.run(command, cwd=logs, stdout=handle, stderr=subprocess.STDOUT,
-                                      timeout=args.timeout).returncode
-                note = ""
-            except subprocess.TimeoutExpired:
-                code = -1
-                note = f"\nrun_tests: killed after {args.timeout} s\n"
+            code, cpu, timed_out = run_measured(command, timeout=args.timeout, cwd=logs,
+                                                stdout=handle, stderr=subprocess.STDOUT)
     finally:
         jobs.release(token)
+    note = f"\nrun_tests: killed after {args.timeout} s\n" if timed_out else ""
+    if timed_out:
+        code = -1
     text = log.read_text(errors="replace") + note
     elapsed = time.time() - start
     if config in UNITS:
         summary = re.search(r"^(\d+) passed, (\d+) failed$", text, re.M)
         if summary and summary.group(2) == "0" and code == 0:
-            return name, config, seed, True, "", elapsed, []
+            return name, config, seed, True, "", elapsed, [], cpu
         reason = summary.group(0) if summary else f"exit code {code}, no summary line"
-        return name, config, seed, False, reason, elapsed, []
+        return name, config, seed, False, reason, elapsed, [], cpu
     verdict = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL.*)$", text, re.M)
     worst = [int(m) for m in re.findall(r"^bad-command worst case: (\d+) cycles", text, re.M)]
     if verdict and verdict.group(1) == "PASS" and code == 0:
-        return name, config, seed, True, "", elapsed, worst
+        return name, config, seed, True, "", elapsed, worst, cpu
     if verdict and verdict.group(1) != "PASS":
         reason = verdict.group(1)[len("FAIL: "):]
     else:
         errors = [l for l in text.splitlines() if "%Error" in l or "Assertion" in l]
         reason = errors[0] if errors else f"exit code {code}, no result line"
-    return name, config, seed, False, reason, elapsed, worst
+    return name, config, seed, False, reason, elapsed, worst, cpu
 
 
 def merge_coverage(args, results):
@@ -358,6 +432,21 @@ def merge_coverage(args, results):
     return not missing and merged.exists()
 
 
+def print_cpu(build_cpu, results):
+    """Print the CPU seconds of each build and of its test runs, then the totals."""
+    print(f"CPU seconds {'build':>10} {'verilate':>9} {'compile':>9} {'tests':>9} {'total':>9}")
+    sums = [0.0, 0.0, 0.0]
+    for config in sorted(build_cpu, key=lambda c: -sum(build_cpu[c])):
+        verilate_cpu, compile_cpu = build_cpu[config]
+        test_cpu = sum(r[7] for r in results if r[1] == config)
+        figures = (verilate_cpu, compile_cpu, test_cpu)
+        sums = [a + b for a, b in zip(sums, figures)]
+        print(f"CPU seconds {config:>10} " + " ".join(f"{f:9.0f}" for f in figures)
+              + f" {sum(figures):9.0f}")
+    print(f"CPU seconds {'all':>10} " + " ".join(f"{f:9.0f}" for f in sums)
+          + f" {sum(sums):9.0f}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.environ.get("RL_BUILD_DIR", ROOT / "build" / "sim"))
@@ -377,6 +466,11 @@ def main():
     # Tests run inside the log folder, so every build path must be absolute
     args.build_dir = Path(args.build_dir).resolve()
     wall_start = time.time()
+
+    # Keep the compiler cache in the build folder unless the caller names one, so that an
+    # empty home folder works and the objects of one run serve the next
+    os.environ.setdefault("CCACHE_DIR", str(Path(args.build_dir) / "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
 
     whole_suite = not args.filter and not args.config and not args.rtl_list \
         and not args.include_first
@@ -398,11 +492,13 @@ def main():
     print(f"building {', '.join(configs)} with {slots}"
           + (", coverage on" if args.coverage else ""), flush=True)
     results = []
+    build_cpu = {}
     count = 0
     try:
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as builders, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runners:
-            builds = {builders.submit(build, c, turn, args, jobs): c
+            builds = {builders.submit(build, c, turn, args, jobs,
+                                      {t[0] for t in tests if t[1] == c}): c
                       for turn, c in enumerate(configs)}
             pending = set(builds)
             submitted = 0
@@ -412,22 +508,24 @@ def main():
                 for future in done:
                     if future in builds:
                         config = builds[future]
+                        built, verilate_cpu, compile_cpu = future.result()
+                        build_cpu[config] = (verilate_cpu, compile_cpu)
                         for test in (t for t in tests if t[1] == config):
-                            if future.result():
+                            if built:
                                 pending.add(runners.submit(run_one, test, args, jobs))
                                 submitted += 1
                             else:
                                 name, _, seed, _ = test
-                                results.append(
-                                    (name, config, seed, False, f"build {config} failed", 0.0, []))
+                                results.append((name, config, seed, False,
+                                                f"build {config} failed", 0.0, [], 0.0))
                         continue
                     result = future.result()
-                    name, config, seed, passed, reason, elapsed, _ = result
+                    name, config, seed, passed, reason, elapsed, _, cpu = result
                     count += 1
                     state = "PASS" if passed else "FAIL"
                     detail = "" if passed else f": {reason}"
                     print(f"[{count}/{submitted}] {state} {name} {config} seed {seed} "
-                          f"({elapsed:.1f} s){detail}", flush=True)
+                          f"({elapsed:.1f} s, {cpu:.1f} CPU s){detail}", flush=True)
                     results.append(result)
     finally:
         jobs.close()
@@ -437,7 +535,7 @@ def main():
     if worst:
         print(f"bad-command worst case: {max(worst)} cycles (target 64)")
     unexpected = 0
-    for name, config, seed, passed, reason, _, _ in results:
+    for name, config, seed, passed, reason, *_ in results:
         if not passed:
             # A configuration that does not build is never a known failure
             is_known = (name in known or f"{name}:{config}" in known) \
@@ -454,6 +552,7 @@ def main():
     longest = sorted(results, key=lambda r: -r[5])[:3]
     print("longest tests: " + ", ".join(f"{r[0]} {r[1]} {r[5]:.0f} s" for r in longest))
     print(f"wall time {time.time() - wall_start:.0f} s")
+    print_cpu(build_cpu, results)
     print(f"{passed} passed, {len(results) - passed} failed")
 
     # Record a whole-suite coverage run so that the coverage report can reuse it
