@@ -459,6 +459,8 @@ def main():
     parser.add_argument("--include-first", default="", help="include folder searched first")
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
     parser.add_argument("--config", default="", help="run only this configuration")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the configurations of the selected tests and run none")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage and keep the data")
@@ -473,7 +475,7 @@ def main():
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
 
     whole_suite = not args.filter and not args.config and not args.rtl_list \
-        and not args.include_first
+        and not args.include_first and not args.build_only
     tests = [t for t in read_tests(args.list)
              if re.search(args.filter, t[0]) and (not args.config or t[1] == args.config)]
     known = read_known(args.known)
@@ -511,6 +513,8 @@ def main():
                         built, verilate_cpu, compile_cpu = future.result()
                         build_cpu[config] = (verilate_cpu, compile_cpu)
                         for test in (t for t in tests if t[1] == config):
+                            if built and args.build_only:
+                                continue
                             if built:
                                 pending.add(runners.submit(run_one, test, args, jobs))
                                 submitted += 1
