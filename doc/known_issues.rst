@@ -130,15 +130,15 @@ Checks not yet run or not yet passing
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
    * - CI time
-     - The aim of 30 minutes is not met after two attempts (compile groups and lighter C++
-       optimization, then one pool of job slots with the targets side by side). The best
-       whole figure is 3,773 s, from a ``.ci/run`` that ran its targets one at a time. The
-       latest ``.ci/run``, with the targets side by side, passed in 6,940 s while three
-       layout parts ran on the same machine (4,910 s in the run before, under lighter
-       load). Most of the time is the C++ compile of the testbench builds (the two
-       64-memory builds took 5,152 s and 5,165 s in the latest run) and the mutant builds
-       (``make mutants`` 6,331 s). The C++ of the ``many`` and ``default`` builds is the
-       part left to cut.
+     - The aim of 30 minutes on 8 cores and of 100 minutes on 2 cores is not yet shown by a
+       whole run. Two earlier attempts (compile groups and lighter C++ optimization, then
+       one pool of job slots with the targets side by side) left the best whole figure at
+       3,773 s and the latest at 6,940 s on 8 cores under load, most of it the C++ compile
+       of the two 64-memory builds (5,152 s and 5,165 s) and the mutant builds (``make
+       mutants`` 6,331 s). In the third, each testbench build compiles only the tests that
+       run on it, ccache reuses the objects that a mutant leaves unchanged, and the collars
+       are parameterized by memory kind instead of index. A whole ``.ci/run`` with it has
+       not been measured yet.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence

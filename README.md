@@ -122,11 +122,33 @@ The test runner builds the 64-memory configurations first, `many` ahead of `defa
 it has more tests, and the mutant run starts the mutants of each test as soon as that test
 has passed on the clean build.
 
+A testbench build compiles only the tests that run on it. Verilator inlines each test task
+into the process that dispatches it, and these processes make up most of the C++ of a build.
+The test runner therefore copies `dv/tests` into the build folder and blanks in the copy the
+dispatch process of every test that the build does not run, keeping the line numbers, so the
+tasks of those tests are never compiled. A test that runs on a build without its dispatch
+process fails as an unknown test, and the build fails if a test it should run has no
+dispatch process or has two. `--build-only` builds the configurations and runs no test.
+
+The C++ compiler runs through ccache. Its cache sits in the build folder (`build/sim/ccache`
+and `build/mutants/ccache`, or `build/ci/ccache` for the whole CI run), so it works with an
+empty home folder, and a later run compiles only what has changed. The mutant run builds each
+configuration that its rows name once without a mutant, with the tests that those rows name,
+and checks that each of those tests passes there. Each mutant is then built with the same
+sources and options except its own file, one object per generated file, so ccache serves
+every object that the mutant leaves unchanged. `--ids` and `--units` run part of the table.
+
+Each build prints its verilate and compile CPU seconds and each test its run CPU seconds. The
+test runner ends with the CPU seconds of each build and of its test runs, the mutant run with
+those of its clean builds, clean runs, mutant builds and mutant runs, and `.ci/run` with the
+wall time and CPU seconds of each target and the CPU seconds of the whole run, children
+included.
+
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, checkers included. Waivers are in `lint/verilator_waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds each testbench configuration and unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed`. The C++ of every build is compiled in groups that share `JOBS` job slots with the running tests. All builds but the two 64-memory ones carry line, branch and cover-point coverage |
+| `make test` | builds each testbench configuration, with the tests that run on it, and each unit testbench with Verilator and runs `dv/tests/test_list.txt`; ends with `N passed, N failed`. The C++ of every build is compiled in groups that share `JOBS` job slots with the running tests. All builds but the two 64-memory ones carry line, branch and cover-point coverage |
 | `make coverage` | line and branch coverage of `rtl/` (checkers left out) over the coverage builds, and every cover point of `dv/cover/` by name; fails below 90% of lines or of branches or on a missed cover point. It reuses the data of the last `make test` when no source has changed since, and runs the suite otherwise. Exclusions are in `dv/cover/exclusions.txt`, each with its reason |
 | `make formal` | SymbiYosys proofs at small sizes, up to four at a time; one line per proof with its result, engine and depth, and a failure on any proof that fails, errors, times out or stays undecided |
 | `make mutants` | builds each deliberate test bug of `dv/mutants/mutants.tsv` from a copy of its file, runs the row's test on it and prints one line per row; fails on a survivor without a waiver, a build error, a gone row or a test that fails without the mutant |
@@ -136,13 +158,15 @@ has passed on the clean build.
 
 ### Check times
 
-One whole `.ci/run` of the merged tree passed in 6,940 s on a machine that was also running
-three layout parts for most of that time, each with four threads and 4 to 6 GB. The times of
-its targets, run as the three chains above, were lint 1,030 s, elab 2,198 s, test 6,937 s,
-coverage 3 s (it reuses the test run), formal 426 s and mutants 6,331 s. The C++ compiles
-of the testbench builds take most of it: the two 64-memory builds took 5,152 s and 5,165 s
-each in that run. The previous run, with less other load, took 4,910 s. The aim of 30
-minutes is not met (see Known issues).
+A CI machine may have only 2 cores, and there the time of `.ci/run` is its CPU time divided
+by two, so the checks are planned by the CPU seconds that `.ci/run` prints. A run on 2 cores
+must stay under about 12,000 CPU seconds to end within 100 minutes.
+
+The last whole `.ci/run` before the test selection and the compiler cache passed in 6,940 s
+on 8 cores while three layout parts ran on the same machine. Its targets took 1,030 s (lint),
+2,198 s (elab), 6,937 s (test), 3 s (coverage), 426 s (formal) and 6,331 s (mutants). The
+two 64-memory builds took 5,152 s and 5,165 s of it. A whole run of the current scripts has
+not been measured yet (see Known issues).
 
 ## Measured results
 
