@@ -584,10 +584,13 @@ Validation checks, in this order, and the first failing check gives the code:
      - ``QUEUE_FULL`` (0x27)
 
 An accepted command gets the next 8-bit sequence number (0 after reset, wrapping) and
-reserves one entry of the 5-entry completion-status FIFO. It runs when every earlier
+reserves one entry of the completion-status FIFO. Commands use five of its nine entries,
+and the other four are kept for the confirmation steps of the power-on sequence, so a
+command finds its entry free when the accepted commands and the unread records, not
+counting those steps and their records, hold fewer than five. It runs when every earlier
 command has ended. When it ends, it posts exactly one completion record to that entry and
-sets ``IRQ_STATUS[0]``. When the power-on sequence runs, its steps take the numbers 0 to 3
-(0 to 2 without rl_bira), so the first command accepted after that core reset gets 4 (3
+sets ``IRQ_STATUS[0]``. When the power-on sequence runs, its steps take the numbers 0 to 7
+(0 to 2 without rl_bira), so the first command accepted after that core reset gets 8 (3
 without rl_bira).
 
 ``RUN`` tests the enabled lanes of the groups in the mask. ``FUSE_LOAD`` reads and checks
@@ -642,6 +645,10 @@ Status codes
    * - 0x02
      - ``TIMEOUT``
      - Run stopped by the watchdog
+   * - 0x03
+     - ``SKIPPED``
+     - Confirmation step of the power-on sequence left out, because no memory had the
+       verdict repairable unconfirmed when its round was decided
    * - 0x10
      - ``FUSE_CRC``
      - eFuse image CRC mismatch
@@ -957,8 +964,9 @@ stuck-at cell or a transition fault whose cell ends at the wrong value. It has t
   failing read is suspect, and the analysis sees no event for faults elsewhere in the word.
   Pass/fail is still exact.
 
-When a memory's verdict is repairable unconfirmed, you should apply the repair and run the
-memory again. The power-on sequence does not run that confirmation itself.
+When a run that you started leaves a memory with the verdict repairable unconfirmed, you
+should apply the merged repair and run its group again. The power-on sequence runs that
+confirmation itself (see Power-on sequence).
 
 Groups and power tokens
 -----------------------
@@ -1163,7 +1171,8 @@ The allocation that the analysis publishes never enables a flagged spare.
      - No compare failed
    * - 2
      - repairable
-     - Failures found, and the allocation covers them all
+     - Failures found, and the allocation covers them all. In a confirmation run of the
+       power-on sequence, also a memory that passes after failing before
    * - 3
      - unrepairable
      - Failures found that the spares cannot cover
@@ -1176,7 +1185,8 @@ The allocation that the analysis publishes never enables a flagged spare.
    * - 6
      - repairable unconfirmed
      - Serial memories only. The allocation covers every located failure, but the memory
-       also had suspect reads, which the analysis does not see (see Fault location)
+       also had suspect reads, which the analysis does not see (see Fault location). The
+       power-on sequence runs such memories again (see Power-on sequence)
 
 The verdict of a memory is replaced by each run that includes it. While the analysis of a
 failing memory is still running, its verdict reads fail (5), and it changes to repairable,
@@ -1275,21 +1285,147 @@ apply.
 Power-on sequence
 -----------------
 
-When ``autostart`` is high as the core leaves reset, the block runs, as if queued from a
-source of its own: ``FUSE_LOAD``, ``REPAIR_APPLY`` without merge, ``RUN`` of every group
-that has an enabled lane with the DiagRSMarch program, no retest and the hold policy, and
-``REPAIR_APPLY`` with merge (left out when rl_bira is not built). Each step posts its
-completion record with source 2, whatever its status, and the next step runs anyway. If
-the lane registers make the run malformed (for example a group over the reset budget),
-the run step posts that rejection code as its status. An ``ABORT`` during the sequence
-stops the running step and flushes the steps left, each posting ``ABORTED``. Then
-``done`` goes high and stays high until the next core reset, and ``mem_verdict`` holds the
-verdicts.
+When ``autostart`` is high as the core leaves reset, the block runs the steps below, in
+this order, as if they were commands queued from a source of its own. Each step posts one
+completion record with source 2 and the sequence number of the table, whatever its status,
+and the next step runs anyway. When the last step has posted, ``done`` goes high and stays
+high until the next core reset, and ``mem_verdict`` holds the verdicts. ``STATUS[9]`` is
+set from the start of the sequence until its last record is posted.
 
-The steps hold queue entries and completion-status entries as accepted commands do. With
-rl_bira, the four steps fill the queue when the sequence starts, and while their four
-records are unread, one further command can be accepted. A TAP reset does not affect the
-sequence.
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence number
+     - Opcode
+     - Step
+   * - 0
+     - ``FUSE_LOAD``
+     - Load the fuse image
+   * - 1
+     - ``REPAIR_APPLY``, merge clear
+     - Apply the fuse image
+   * - 2
+     - ``RUN``
+     - Every group that has an enabled lane, with DiagRSMarch, no retest and the hold policy
+   * - 3
+     - ``REPAIR_APPLY``, merge set
+     - Apply the fuse image merged with the analysis
+   * - 4, 6
+     - ``RUN``
+     - Confirmation run of round 1 or 2, with the arguments of step 2
+   * - 5, 7
+     - ``REPAIR_APPLY``, merge set
+     - Merged apply of round 1 or 2
+
+Without rl_bira the sequence is steps 0 to 2, and there is no confirmation round. If the
+lane registers make the run of step 2 malformed (for example a group over the reset
+budget), step 2 runs nothing and posts that rejection code as its status.
+
+Confirmation rounds
+~~~~~~~~~~~~~~~~~~~
+
+A single stuck cell in a serial memory gives the verdict repairable unconfirmed (6),
+because the later positions of its locating pass are suspect (see Fault location). The
+sequence confirms such repairs itself, in at most two rounds (``POWER_ON_ROUNDS``). A
+round is decided when the step before it has posted its record:
+
+* When some memory has verdict 6 at that moment, the run of the round tests every group
+  that holds an enabled lane whose memory has verdict 6, and no other group. The apply of
+  the round then merges the new analysis, whatever the status of the run.
+* When no memory has verdict 6, both steps of the round are left out. Neither runs, and
+  each posts ``SKIPPED``. A round after a left-out round is left out too.
+
+A confirmation run replaces the verdicts of the memories of its groups as any run does.
+Its analysis starts from the spares now active in the collars, as in any later run, so a
+failure on an active spare marks that spare defective and moves its line to a free spare.
+The one difference is the verdict of a memory that passes. It reads repairable (2) when
+its verdict before the run was repairable, unrepairable or repairable unconfirmed, and
+pass (1) when it was pass. At ``done`` the verdicts are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Verdict at ``done``
+   * - Lane disabled, or step 2 rejected
+     - Not tested (0)
+   * - Group stopped or never started by an abort or the watchdog
+     - Incomplete (4)
+   * - Group not rerun
+     - The verdict of step 2
+   * - Rerun, and passed the last confirmation run that included it
+     - Repairable (2) when it failed before that run, pass (1) otherwise
+   * - Rerun, and failed the last confirmation run that included it
+     - Repairable (2), unrepairable (3) or repairable unconfirmed (6), from the analysis of
+       that run
+   * - Still unconfirmed after round 2
+     - Repairable unconfirmed (6). Step 7 has applied the allocation of its round-2 run,
+       and that allocation has not been confirmed. You confirm it by running its group
+       again, as after any run
+
+Queue and completion-status entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The steps hold queue entries and completion-status entries as accepted commands do.
+Steps 0 to 3 fill the 4-entry queue when the sequence starts. The confirmation steps take
+no queue entry, because they are decided late. Once step 3 has posted, the executor runs
+or leaves out steps 4 to 7 itself, ahead of any command in the queue. Their records go to
+four completion-status entries kept for them. The completion-status FIFO therefore has
+nine entries, and a command is accepted only when the accepted commands and the unread
+records, not counting the confirmation steps and their records, hold fewer than five of
+them (see Commands). So while the records of the sequence are unread, one further command
+can be accepted, as soon as step 0 has left the queue, whether or not a round runs.
+
+A command accepted during the sequence, over APB or the TAP, gets sequence number 8 (3
+without rl_bira) or a later one. It waits in the queue and runs after step 7 has posted,
+also when the rounds are left out, so it never meets a step. A ``SOFT_RESET`` or
+``CLEAR_LOG`` written during the sequence therefore acts only after ``done`` has risen.
+
+Events during the sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``ABORT``
+     - The running step posts ``ABORTED``. A run stops as any aborted run does, and an
+       apply keeps the words that it has activated (see eFuse image and repair). Every
+       step left, confirmation steps included, then posts ``ABORTED`` in sequence order,
+       whether or not its round would have run, followed by the queued commands. ``done``
+       rises with the record of step 7 (step 2 without rl_bira). A command accepted after
+       the abort is not flushed
+   * - Watchdog during a run step
+     - The run posts ``TIMEOUT``, and the next step runs. ``WATCHDOG`` keeps its reset
+       value during the sequence, because it is locked
+   * - Command write over APB or the TAP
+     - Accepted and run after the sequence as described above, or rejected with
+       ``QUEUE_FULL`` when no entry is free
+   * - Write to a locked register, microcode included
+     - ``LOCKED``, and the register is unchanged. The lock holds until the last step and
+       every queued command have ended
+   * - TAP reset
+     - No effect on the steps. A TAP command queued behind them posts ``ABORTED`` when its
+       turn comes, after step 7
+   * - Core reset
+     - The sequence ends without posting a record, ``done`` falls, and the active repairs
+       and defective flags are cleared. When ``autostart`` is high as the reset ends, the
+       sequence starts again at step 0
+
+A soft reset cannot meet a step, because ``SOFT_RESET`` is a command and waits in the
+queue. The sequence does not restart after it (see Clocks and resets).
+
+Bound
+~~~~~
+
+The sequence runs at most one fuse load, three runs and four applies. The fuse load waits
+at most 256 cycles for each of at most 3 x NUM_MEM + 2 image words, an apply takes the
+fixed time of the chain, and each run ends by the watchdog at the latest, which is
+2^32 - 1 cycles at its reset value. Between the record of one step and the start of the
+next at most 2 cycles pass, and a left-out step posts in one cycle. The confirmation runs
+test only groups of serial memories, so each takes about as long as those groups took in
+step 2, plus the time that their records hold the groups on a full log.
 
 TAP
 ---
@@ -1389,10 +1525,16 @@ exercises the case, where there is one.
      - ``QUEUE_FULL``
      - Commands
      - ``f7_status_full``, ``meet_command_queue``
-   * - A command write during the power-on sequence
-     - The steps hold queue and completion-status entries like commands
+   * - A command write during the power-on sequence, confirmation steps included
+     - The steps hold queue and completion-status entries like commands. An accepted
+       command takes a number after the last step and runs after it
      - Power-on sequence
      - ``meet_power_on_command``
+   * - A command queued during the power-on sequence and the confirmation steps decided
+       after it
+     - The confirmation steps run or are left out first, in sequence order
+     - Power-on sequence
+     -
    * - ``SOFT_RESET`` or ``CLEAR_LOG`` written while a command runs
      - Queued, runs after the commands ahead of it
      - Commands
@@ -1433,10 +1575,16 @@ exercises the case, where there is one.
      - ``ABORTED``. Before activation nothing changes, after it the new words stay active
      - eFuse image and repair
      - ``repair_abort``, ``meet_abort_chain``
-   * - ``ABORT`` during the power-on sequence
-     - The running step and the steps left post ``ABORTED``
+   * - ``ABORT`` during the power-on sequence, a confirmation step included
+     - The running step and the steps left, confirmation steps included, post
+       ``ABORTED``
      - Power-on sequence
      - ``meet_abort_power_on``
+   * - ``ABORT`` in the cycle a confirmation step is decided
+     - The step posts ``ABORTED`` and does not run, as a queued command popped in that
+       cycle
+     - Power-on sequence
+     -
    * - ``ABORT`` while the groups hold on a full log
      - The run ends once its reads in flight are logged, or dropped after ``HOLD_TIMEOUT``
      - Commands, Fail records
@@ -1518,7 +1666,8 @@ exercises the case, where there is one.
      - Clocks and resets
      - ``tap_reset_handshake``, ``meet_tap_reset_access``
    * - TAP reset with a TAP command queued or running
-     - It posts ``ABORTED``, APB commands and the power-on sequence go on
+     - It posts ``ABORTED``, APB commands and the power-on sequence (confirmation steps
+       included) go on
      - Clocks and resets
      - ``tap_reset_run``, ``meet_abort_tap_reset``
    * - TAP reset after a TAP ``LOG_POP``
