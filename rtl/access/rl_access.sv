@@ -41,6 +41,7 @@ module rl_access
     output logic busy,
     output logic irq,
     output logic soft_reset,
+    output logic confirm_run,
 
     // Results
     input verdict_e [NUM_MEM-1:0] verdict,
@@ -123,6 +124,7 @@ module rl_access
   logic auto_active;
   logic command_running;
   logic status_posted;
+  logic [NUM_GROUP-1:0] confirm_groups;
 
   // APB4 slave
   rl_apb_slave u_apb (
@@ -327,6 +329,20 @@ module rl_access
       .status(command_status)
   );
 
+  // Collect the groups that hold an unconfirmed memory
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      confirm_groups <= '0;
+    end else begin
+      confirm_groups <= '0;
+      for (int mem = 0; mem < NUM_MEM; mem++) begin
+        if (run.lane[mem].enable && verdict[mem] == VERDICT_UNCONFIRMED) begin
+          confirm_groups[run.lane[mem].group] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Command queue and executor
   rl_cmd_exec #(
       .NUM_MEM(NUM_MEM),
@@ -343,6 +359,7 @@ module rl_access
       .abort_request(abort_request),
       .tap_cancel(tap_cancel),
       .watchdog(watchdog),
+      .confirm_groups(confirm_groups),
       .status_pop(status_pop),
       .status_valid(status_valid),
       .status_sequence(status_sequence),
@@ -356,6 +373,7 @@ module rl_access
 
       .auto_active(auto_active),
       .done(done),
+      .confirm_run(confirm_run),
       .command_running(command_running),
       .status_posted(status_posted),
       .run_start(run.start),

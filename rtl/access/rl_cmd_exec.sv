@@ -4,11 +4,11 @@ module rl_cmd_exec
   import rl_pkg::*;
 #(
     parameter  int                     NUM_MEM    = DEFAULT_NUM_MEM,
-    parameter  mem_cfg_t [NUM_MEM-1:0] MEM_TABLE  = DEFAULT_MEM_TABLE          [NUM_MEM-1:0],
+    parameter  mem_cfg_t [NUM_MEM-1:0] MEM_TABLE  = DEFAULT_MEM_TABLE            [NUM_MEM-1:0],
     parameter  bit                     HAS_BIRA   = BUILD_HAS_BIRA,
     parameter  bit                     HAS_SERIAL = BUILD_HAS_SERIAL,
     localparam int                     QUEUE_W    = $clog2(CMD_QUEUE_DEPTH + 1),
-    localparam int                     STATUS_W   = $clog2(STATUS_DEPTH + 1),
+    localparam int                     STATUS_W   = $clog2(STATUS_FIFO_DEPTH + 1),
     localparam int                     SEQUENCE_W = 8
 ) (
     input logic clk,
@@ -27,6 +27,9 @@ module rl_cmd_exec
 
     input logic [RUN_CYCLES_W-1:0] watchdog,
 
+    // Groups that hold an enabled lane with verdict repairable unconfirmed
+    input logic [NUM_GROUP-1:0] confirm_groups,
+
     // Completion records
     input  logic                         status_pop,
     output logic                         status_valid,
@@ -43,6 +46,7 @@ module rl_cmd_exec
 
     output logic auto_active,
     output logic done,
+    output logic confirm_run,
     output logic command_running,
     output logic status_posted,
 
@@ -65,8 +69,11 @@ module rl_cmd_exec
 );
 
   localparam int QUEUE_PTR_W = $clog2(CMD_QUEUE_DEPTH);
-  localparam int AUTO_COUNT = HAS_BIRA ? 4 : 3;
-  localparam int OUTSTANDING_W = $clog2(STATUS_DEPTH + 1);
+  localparam int AUTO_QUEUED = HAS_BIRA ? 4 : 3;
+  localparam int AUTO_CONFIRM = HAS_BIRA ? CONFIRM_STEPS : 0;
+  localparam int AUTO_COUNT = AUTO_QUEUED + AUTO_CONFIRM;
+  localparam int AUTO_W = $clog2(AUTO_COUNT + 1);
+  localparam int OUTSTANDING_W = $clog2(STATUS_FIFO_DEPTH + 1);
 
   typedef struct packed {
     status_e               status;
@@ -87,7 +94,8 @@ module rl_cmd_exec
   typedef enum logic [1:0] {
     EXEC_IDLE,
     EXEC_RUN,
-    EXEC_REPAIR
+    EXEC_REPAIR,
+    EXEC_CONFIRM
   } exec_state_e;
 
   // Groups present in the build table
@@ -143,9 +151,24 @@ module rl_cmd_exec
   logic [OUTSTANDING_W-1:0] outstanding;
   logic [STATUS_W-1:0] status_count;
   logic [SEQUENCE_W-1:0] next_sequence;
-  logic [2:0] auto_remaining;
+  logic [AUTO_W-1:0] auto_remaining;
   logic sampled;
   logic auto_load;
+
+  // Confirmation steps of the power-on sequence
+  logic [AUTO_W-1:0] confirm_left;
+  logic [AUTO_W-1:0] confirm_held;
+  logic confirm_aborted;
+  logic round_ran;
+  logic confirm_deciding;
+  logic confirm_next;
+  logic confirm_post;
+  logic confirm_start;
+  logic confirm_run_step;
+  logic confirm_record_pop;
+  logic [SEQUENCE_W-1:0] confirm_sequence;
+  status_e confirm_status;
+  logic [STATUS_W:0] command_entries;
 
   exec_state_e state;
   entry_t head;
@@ -240,8 +263,8 @@ module rl_cmd_exec
       write_ptr <= '0;
       queue_count <= '0;
     end else if (auto_load) begin
-      write_ptr   <= QUEUE_PTR_W'(AUTO_COUNT % CMD_QUEUE_DEPTH);
-      queue_count <= QUEUE_W'(AUTO_COUNT);
+      write_ptr   <= QUEUE_PTR_W'(AUTO_QUEUED % CMD_QUEUE_DEPTH);
+      queue_count <= QUEUE_W'(AUTO_QUEUED);
     end else begin
       if (push) begin
         write_ptr <= next_pointer(write_ptr);
@@ -257,7 +280,7 @@ module rl_cmd_exec
     if (!rst_n) begin
       queue <= '0;
     end else if (auto_load) begin
-      for (int step = 0; step < AUTO_COUNT; step++) begin
+      for (int step = 0; step < AUTO_QUEUED; step++) begin
         queue[step] <= auto_entry(step);
       end
     end else begin
@@ -281,7 +304,7 @@ module rl_cmd_exec
     end else if (auto_load) begin
       next_sequence <= SEQUENCE_W'(AUTO_COUNT);
       outstanding <= OUTSTANDING_W'(AUTO_COUNT);
-      auto_remaining <= 3'(AUTO_COUNT);
+      auto_remaining <= AUTO_W'(AUTO_COUNT);
     end else begin
       if (push) begin
         next_sequence <= next_sequence + 1'b1;
@@ -293,19 +316,71 @@ module rl_cmd_exec
     end
   end
 
+  // Commands see only their own entries, without the confirmation steps and records
+  assign command_entries = (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
+      - (STATUS_W + 1)'(confirm_held);
+
   assign locked = (outstanding != '0);
   assign command_running = (state != EXEC_IDLE);
   assign status_posted = post;
   assign auto_active = (auto_remaining != '0);
-  assign space_ok = ((STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
-                     < (STATUS_W + 1)'(STATUS_DEPTH)) && (queue_count < QUEUE_W'(CMD_QUEUE_DEPTH));
+  assign space_ok = (command_entries < (STATUS_W + 1)'(STATUS_DEPTH))
+      && (queue_count < QUEUE_W'(CMD_QUEUE_DEPTH));
 
   // Power-on sequence end
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done <= 1'b0;
-    end else if (post && post_record.source == SRC_AUTO && auto_remaining == 3'd1) begin
+    end else if (post && post_record.source == SRC_AUTO && auto_remaining == AUTO_W'(1)) begin
       done <= 1'b1;
+    end
+  end
+
+  // Confirmation steps follow the queued steps, ahead of any queued command
+  assign confirm_post = post && post_record.source == SRC_AUTO
+      && post_record.sequence_number >= SEQUENCE_W'(AUTO_QUEUED);
+  assign confirm_next = (confirm_left - AUTO_W'(confirm_post) != '0)
+      && (auto_remaining - AUTO_W'(post && post_record.source == SRC_AUTO)
+          == confirm_left - AUTO_W'(confirm_post));
+
+  // Decide the next confirmation step
+  assign confirm_sequence = SEQUENCE_W'(AUTO_COUNT) - SEQUENCE_W'(confirm_left);
+  assign confirm_run_step = !confirm_left[0];
+  assign confirm_status = (confirm_aborted || abort_request) ? ST_ABORTED : ST_SKIPPED;
+  assign confirm_deciding = (state == EXEC_CONFIRM);
+  assign confirm_start = confirm_deciding && !confirm_aborted && !abort_request
+      && (confirm_run_step ? confirm_groups != '0 : round_ran);
+  assign confirm_run = (state == EXEC_RUN) && current_source == SRC_AUTO
+      && current_sequence >= SEQUENCE_W'(AUTO_QUEUED);
+
+  // A popped record of a confirmation step frees its kept entry
+  assign confirm_record_pop = status_pop && !status_empty && status_head.source == SRC_AUTO
+      && status_head.sequence_number >= SEQUENCE_W'(AUTO_QUEUED);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      confirm_left <= '0;
+      confirm_held <= '0;
+      confirm_aborted <= 1'b0;
+      round_ran <= 1'b0;
+    end else if (auto_load) begin
+      confirm_left <= AUTO_W'(AUTO_CONFIRM);
+      confirm_held <= AUTO_W'(AUTO_CONFIRM);
+      confirm_aborted <= 1'b0;
+      round_ran <= 1'b0;
+    end else begin
+      if (confirm_post) begin
+        confirm_left <= confirm_left - 1'b1;
+      end
+      if (confirm_record_pop) begin
+        confirm_held <= confirm_held - 1'b1;
+      end
+      if (abort_request && confirm_left != '0) begin
+        confirm_aborted <= 1'b1;
+      end
+      if (confirm_deciding && confirm_run_step) begin
+        round_ran <= confirm_start;
+      end
     end
   end
 
@@ -368,26 +443,49 @@ module rl_cmd_exec
                 CMD_CLEAR_LOG: log_clear <= 1'b1;
                 default: soft_reset <= 1'b1;
               endcase
+            end else if (confirm_next) begin
+              state <= EXEC_CONFIRM;
             end
           end
         end
         EXEC_RUN: begin
           run_cycles <= run_cycles + 1'b1;
           if (run_done) begin
-            state <= EXEC_IDLE;
+            state <= confirm_next ? EXEC_CONFIRM : EXEC_IDLE;
           end else if (stop_now) begin
             run_abort   <= 1'b1;
             stop_issued <= 1'b1;
             stop_status <= watchdog_hit ? ST_TIMEOUT : ST_ABORTED;
           end
         end
-        default: begin
+        EXEC_REPAIR: begin
           if (repair_done) begin
-            state <= EXEC_IDLE;
+            state <= confirm_next ? EXEC_CONFIRM : EXEC_IDLE;
           end else if (stop_now) begin
             repair_abort <= 1'b1;
             stop_issued  <= 1'b1;
             stop_status  <= ST_ABORTED;
+          end
+        end
+        default: begin
+          current_sequence <= confirm_sequence;
+          current_opcode <= confirm_run_step ? CMD_RUN : CMD_REPAIR_APPLY;
+          current_source <= SRC_AUTO;
+          stop_issued <= 1'b0;
+          run_cycles <= '0;
+          if (confirm_start && confirm_run_step) begin
+            run_start <= 1'b1;
+            run_args.group_mask <= confirm_groups;
+            run_args.program_select <= PROG_DIAG_RS;
+            run_args.retest <= '0;
+            run_args.hold_on_full <= 1'b1;
+            state <= EXEC_RUN;
+          end else if (confirm_start) begin
+            repair_apply <= 1'b1;
+            repair_merge <= 1'b1;
+            state <= EXEC_REPAIR;
+          end else if (!confirm_next) begin
+            state <= EXEC_IDLE;
           end
         end
       endcase
@@ -414,9 +512,16 @@ module rl_cmd_exec
         post = run_done;
         post_record.status = stop_issued ? stop_status : ST_OK;
       end
-      default: begin
+      EXEC_REPAIR: begin
         post = repair_done;
         post_record.status = stop_issued ? ST_ABORTED : repair_status;
+      end
+      default: begin
+        post_record.sequence_number = confirm_sequence;
+        post_record.opcode = confirm_run_step ? CMD_RUN : CMD_REPAIR_APPLY;
+        post_record.source = SRC_AUTO;
+        post_record.status = confirm_status;
+        post = !confirm_start;
       end
     endcase
   end
@@ -424,7 +529,7 @@ module rl_cmd_exec
   // Completion-status FIFO
   rl_fifo #(
       .WIDTH($bits(completion_t)),
-      .DEPTH(STATUS_DEPTH)
+      .DEPTH(STATUS_FIFO_DEPTH)
   ) u_status_fifo (
       .clk(clk),
       .rst_n(rst_n),

@@ -8,6 +8,7 @@ module rl_verdict
 ) (
     input logic clk,
     input logic rst_n,
+    input logic confirm_run,
     input logic [NUM_MEM-1:0] lane_tested,
     input logic [NUM_MEM-1:0] lane_incomplete,
     input logic [NUM_MEM-1:0] mem_fail,
@@ -17,6 +18,22 @@ module rl_verdict
 );
 
   verdict_e [NUM_MEM-1:0] verdict_next;
+  logic [NUM_MEM-1:0] failed_before;
+
+  // Remember which memories of a confirmation run failed before it. In the run_start cycle
+  // the verdicts still show the previous run, because the run clears its flags a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_before <= '0;
+    end else if (bira.run_start) begin
+      for (int mem = 0; mem < NUM_MEM; mem++) begin
+        if (bira.run_lanes[mem]) begin
+          failed_before[mem] <= HAS_BIRA && confirm_run && verdict[mem] inside {
+              VERDICT_REPAIRABLE, VERDICT_UNREPAIRABLE, VERDICT_UNCONFIRMED};
+        end
+      end
+    end
+  end
 
   // Classify each memory
   always_comb begin
@@ -26,7 +43,7 @@ module rl_verdict
       end else if (lane_incomplete[mem]) begin
         verdict_next[mem] = VERDICT_INCOMPLETE;
       end else if (!mem_fail[mem]) begin
-        verdict_next[mem] = VERDICT_PASS;
+        verdict_next[mem] = failed_before[mem] ? VERDICT_REPAIRABLE : VERDICT_PASS;
       end else if (HAS_BIRA && bira.analyzed[mem] && !bira.repairable[mem]) begin
         verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (HAS_BIRA && bira.analyzed[mem]) begin

@@ -31,5 +31,5 @@ interface rl_bira_if #(
       output busy, allocation, analyzed, repairable, defective
   );
   modport repair(output in_use, in_defect, input allocation, analyzed, repairable, defective);
-  modport verdict(input analyzed, repairable);
+  modport verdict(input run_start, run_lanes, analyzed, repairable);
 endinterface

@@ -66,6 +66,12 @@ package rl_pkg;
   localparam int CMD_QUEUE_DEPTH = 4;
   localparam int STATUS_DEPTH = CMD_QUEUE_DEPTH + 1;
 
+  // Power-on confirmation rounds, a run and a merged apply each. Their records have
+  // completion-status entries of their own beside the STATUS_DEPTH entries of commands.
+  localparam int POWER_ON_ROUNDS = 2;
+  localparam int CONFIRM_STEPS = 2 * POWER_ON_ROUNDS;
+  localparam int STATUS_FIFO_DEPTH = STATUS_DEPTH + CONFIRM_STEPS;
+
   // APB and bus widths
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -405,6 +411,7 @@ package rl_pkg;
     ST_OK            = 8'h00,
     ST_ABORTED       = 8'h01,
     ST_TIMEOUT       = 8'h02,
+    ST_SKIPPED       = 8'h03,
     ST_FUSE_CRC      = 8'h10,
     ST_FUSE_HEADER   = 8'h11,
     ST_FUSE_RANGE    = 8'h12,

@@ -79,6 +79,7 @@ module rl_top
   logic core_rst_n;
   logic unit_rst_n;
   logic soft_reset;
+  logic confirm_run;
   logic [NUM_MEM-1:0] lane_tested;
   logic [NUM_MEM-1:0] lane_incomplete;
   verdict_e [NUM_MEM-1:0] verdict;
@@ -141,6 +142,7 @@ module rl_top
       .busy(busy),
       .irq(irq),
       .soft_reset(soft_reset),
+      .confirm_run(confirm_run),
       .verdict(verdict),
       .lane_tested(lane_tested),
       .ucode(ucode_bus.store),
@@ -259,6 +261,7 @@ module rl_top
   ) u_verdict (
       .clk(clk),
       .rst_n(unit_rst_n),
+      .confirm_run(confirm_run),
       .lane_tested(lane_tested),
       .lane_incomplete(lane_incomplete),
       .mem_fail(log_bus.mem_fail),
