@@ -7,8 +7,10 @@ module rl_access_checker
     parameter int UCODE_DEPTH = DEFAULT_UCODE_DEPTH,
     parameter bit HAS_BIRA = BUILD_HAS_BIRA,
     localparam int QUEUE_W = $clog2(CMD_QUEUE_DEPTH + 1),
-    localparam int STATUS_W = $clog2(STATUS_DEPTH + 1),
-    localparam int SEQUENCE_W = 8
+    localparam int STATUS_W = $clog2(STATUS_FIFO_DEPTH + 1),
+    localparam int SEQUENCE_W = 8,
+    localparam int AUTO_COUNT = HAS_BIRA ? 4 + CONFIRM_STEPS : 3,
+    localparam int AUTO_W = $clog2(AUTO_COUNT + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +37,20 @@ module rl_access_checker
     input logic    [  STATUS_W-1:0] outstanding,
     input logic                     locked,
 
+    // Power-on sequence and its confirmation steps
+    input logic                      done,
+    input logic                      auto_active,
+    input logic      [   AUTO_W-1:0] auto_remaining,
+    input logic      [   AUTO_W-1:0] confirm_left,
+    input logic      [   AUTO_W-1:0] confirm_held,
+    input logic                      confirm_state,
+    input logic                      confirm_start,
+    input logic                      confirm_run,
+    input logic      [NUM_GROUP-1:0] confirm_groups,
+    input run_args_t                 run_args,
+    input source_e                   status_push_source,
+    input status_e                   status_push_code,
+
     // Configuration under lock
     input logic                        window_write_lane,
     input logic                        window_write_ucode,
@@ -58,7 +74,7 @@ module rl_access_checker
   localparam int WAIT_W = 7;
   localparam int RUN_AGE_W = 34;
   localparam int APB_BOUND = 64;
-  localparam int AUTO_COUNT = HAS_BIRA ? 4 : 3;
+  localparam int STEP_GAP = 2;
 
   logic [WAIT_W-1:0] access_wait;
   int unsigned accepted;
@@ -219,7 +235,18 @@ module rl_access_checker
   status_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
-      <= (STATUS_W + 1)'(STATUS_DEPTH));
+      <= (STATUS_W + 1)'(STATUS_FIFO_DEPTH));
+
+  // Commands never use the entries kept for the confirmation steps
+  command_entries_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
+      <= (STATUS_W + 1)'(STATUS_DEPTH) + (STATUS_W + 1)'(confirm_held));
+
+  confirm_entries_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      confirm_left <= confirm_held && confirm_left <= auto_remaining
+      && 32'(confirm_held) <= 32'(outstanding) + 32'(status_count));
 
   // One completion record per accepted command, in sequence order
   completion_after_acceptance :
@@ -269,7 +296,55 @@ module rl_access_checker
 
   done_ends_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (run_done || repair_done) && command_running |=> !command_running);
+      (run_done || repair_done) && command_running |=> !command_running || confirm_state);
+
+  // Follow the time from each power-on step record to the start of the next step
+  logic [1:0] step_gap;
+  logic step_begins;
+
+  assign step_begins = run_start || repair_start || status_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_gap <= '0;
+    end else if (status_push && status_push_source == SRC_AUTO && auto_remaining > AUTO_W'(1)) begin
+      step_gap <= 2'd1;
+    end else if (step_begins) begin
+      step_gap <= '0;
+    end else if (step_gap != '0 && step_gap != '1) begin
+      step_gap <= step_gap + 1'b1;
+    end
+  end
+
+  // The next power-on step starts or posts within the step gap
+  power_on_step_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) step_gap == 2'(STEP_GAP) |-> step_begins);
+
+  // Queued commands wait while confirmation steps are due
+  confirm_before_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> !(confirm_left != '0 && auto_remaining == confirm_left));
+
+  // A confirmation run tests exactly the groups that hold an unconfirmed memory
+  confirm_run_arguments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_start && confirm_run |-> run_args.group_mask == confirm_groups
+      && confirm_groups != '0 && run_args.program_select == PROG_DIAG_RS
+      && run_args.retest == '0 && run_args.hold_on_full);
+
+  // A confirmation step is left out only when no memory is unconfirmed
+  skipped_without_unconfirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_push && status_push_code == ST_SKIPPED |->
+      status_push_source == SRC_AUTO && confirm_groups == '0);
+
+  // Every cycle of a confirmation decision posts a record or starts its step
+  confirm_decides :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      confirm_state |-> status_push || confirm_start);
+
+  done_after_last_step :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !auto_active && confirm_left == '0);
 
 endmodule
 
@@ -298,6 +373,18 @@ bind rl_access rl_access_checker #(
     .status_count(u_cmd_exec.status_count),
     .outstanding(u_cmd_exec.outstanding),
     .locked(locked),
+    .done(done),
+    .auto_active(auto_active),
+    .auto_remaining(u_cmd_exec.auto_remaining),
+    .confirm_left(u_cmd_exec.confirm_left),
+    .confirm_held(u_cmd_exec.confirm_held),
+    .confirm_state(u_cmd_exec.confirm_deciding),
+    .confirm_start(u_cmd_exec.confirm_start),
+    .confirm_run(confirm_run),
+    .confirm_groups(confirm_groups),
+    .run_args(run.args),
+    .status_push_source(u_cmd_exec.post_record.source),
+    .status_push_code(u_cmd_exec.post_record.status),
     .window_write_lane(window_write_lane),
     .window_write_ucode(window_write_ucode),
     .lane(run.lane),
