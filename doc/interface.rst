@@ -584,10 +584,10 @@ Validation checks, in this order, and the first failing check gives the code:
      - ``QUEUE_FULL`` (0x27)
 
 An accepted command gets the next 8-bit sequence number (0 after reset, wrapping) and
-reserves one entry of the completion-status FIFO. Commands use five of its nine entries,
-and the other four are kept for the confirmation steps of the power-on sequence, so a
-command finds its entry free when the accepted commands and the unread records, not
-counting those steps and their records, hold fewer than five. It runs when every earlier
+reserves one entry of the 9-entry completion-status FIFO. A command finds its entry free
+when the accepted commands and the unread records hold fewer than five entries, not
+counting the confirmation steps of the power-on sequence that have not yet posted (the
+four entries beyond five are kept for them). It runs when every earlier
 command has ended. When it ends, it posts exactly one completion record to that entry and
 sets ``IRQ_STATUS[0]``. When the power-on sequence runs, its steps take the numbers 0 to 7
 (0 to 2 without rl_bira), so the first command accepted after that core reset gets 8 (3
@@ -1369,12 +1369,14 @@ Queue and completion-status entries
 The steps hold queue entries and completion-status entries as accepted commands do.
 Steps 0 to 3 fill the 4-entry queue when the sequence starts. The confirmation steps take
 no queue entry, because they are decided late. Once step 3 has posted, the executor runs
-or leaves out steps 4 to 7 itself, ahead of any command in the queue. Their records go to
-four completion-status entries kept for them. The completion-status FIFO therefore has
-nine entries, and a command is accepted only when the accepted commands and the unread
-records, not counting the confirmation steps and their records, hold fewer than five of
-them (see Commands). So while the records of the sequence are unread, one further command
-can be accepted, as soon as step 0 has left the queue, whether or not a round runs.
+or leaves out steps 4 to 7 itself, ahead of any command in the queue. Their
+completion-status entries are kept from the start: the completion-status FIFO has nine
+entries, and a command is accepted only when the accepted commands and the unread records
+hold fewer than five of them, not counting the confirmation steps that have not yet posted
+(see Commands). So during the sequence one further command can be accepted, as soon as
+step 0 has left the queue. Once the confirmation steps have posted, their records count
+like any other, so after ``done`` a command is accepted only when fewer than five records
+are unread.
 
 A command accepted during the sequence, over APB or the TAP, gets sequence number 8 (3
 without rl_bira) or a later one. It waits in the queue and runs after step 7 has posted,
