@@ -157,7 +157,6 @@ module rl_cmd_exec
 
   // Confirmation steps of the power-on sequence
   logic [AUTO_W-1:0] confirm_left;
-  logic [AUTO_W-1:0] confirm_held;
   logic confirm_aborted;
   logic round_ran;
   logic confirm_deciding;
@@ -165,7 +164,6 @@ module rl_cmd_exec
   logic confirm_post;
   logic confirm_start;
   logic confirm_run_step;
-  logic confirm_record_pop;
   logic [SEQUENCE_W-1:0] confirm_sequence;
   status_e confirm_status;
   logic [STATUS_W:0] command_entries;
@@ -316,9 +314,9 @@ module rl_cmd_exec
     end
   end
 
-  // Commands see only their own entries, without the confirmation steps and records
+  // Confirmation steps still to post have status entries of their own
   assign command_entries = (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
-      - (STATUS_W + 1)'(confirm_held);
+      - (STATUS_W + 1)'(confirm_left);
 
   assign locked = (outstanding != '0);
   assign command_running = (state != EXEC_IDLE);
@@ -353,27 +351,18 @@ module rl_cmd_exec
   assign confirm_run = (state == EXEC_RUN) && current_source == SRC_AUTO
       && current_sequence >= SEQUENCE_W'(AUTO_QUEUED);
 
-  // A popped record of a confirmation step frees its kept entry
-  assign confirm_record_pop = status_pop && !status_empty && status_head.source == SRC_AUTO
-      && status_head.sequence_number >= SEQUENCE_W'(AUTO_QUEUED);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       confirm_left <= '0;
-      confirm_held <= '0;
       confirm_aborted <= 1'b0;
       round_ran <= 1'b0;
     end else if (auto_load) begin
       confirm_left <= AUTO_W'(AUTO_CONFIRM);
-      confirm_held <= AUTO_W'(AUTO_CONFIRM);
       confirm_aborted <= 1'b0;
       round_ran <= 1'b0;
     end else begin
       if (confirm_post) begin
         confirm_left <= confirm_left - 1'b1;
-      end
-      if (confirm_record_pop) begin
-        confirm_held <= confirm_held - 1'b1;
       end
       if (abort_request && confirm_left != '0) begin
         confirm_aborted <= 1'b1;
@@ -443,7 +432,8 @@ module rl_cmd_exec
                 CMD_CLEAR_LOG: log_clear <= 1'b1;
                 default: soft_reset <= 1'b1;
               endcase
-            end else if (confirm_next) begin
+            end
+            if (post && confirm_next) begin
               state <= EXEC_CONFIRM;
             end
           end

@@ -42,7 +42,6 @@ module rl_access_checker
     input logic                      auto_active,
     input logic      [   AUTO_W-1:0] auto_remaining,
     input logic      [   AUTO_W-1:0] confirm_left,
-    input logic      [   AUTO_W-1:0] confirm_held,
     input logic                      confirm_state,
     input logic                      confirm_start,
     input logic                      confirm_run,
@@ -237,16 +236,17 @@ module rl_access_checker
       (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
       <= (STATUS_W + 1)'(STATUS_FIFO_DEPTH));
 
-  // Commands never use the entries kept for the confirmation steps
-  command_entries_reserved :
+  // A command takes an entry only when commands and records, without the confirmation
+  // steps still to post, leave one
+  command_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (STATUS_W + 1)'(outstanding) + (STATUS_W + 1)'(status_count)
-      <= (STATUS_W + 1)'(STATUS_DEPTH) + (STATUS_W + 1)'(confirm_held));
+      command_push |-> 32'(outstanding) + 32'(status_count) - 32'(confirm_left)
+      < 32'(STATUS_DEPTH));
 
-  confirm_entries_held :
+  confirm_steps_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      confirm_left <= confirm_held && confirm_left <= auto_remaining
-      && 32'(confirm_held) <= 32'(outstanding) + 32'(status_count));
+      confirm_left <= auto_remaining && 32'(confirm_left) <= 32'(outstanding)
+      && 32'(confirm_left) <= 32'(CONFIRM_STEPS));
 
   // One completion record per accepted command, in sequence order
   completion_after_acceptance :
@@ -377,7 +377,6 @@ bind rl_access rl_access_checker #(
     .auto_active(auto_active),
     .auto_remaining(u_cmd_exec.auto_remaining),
     .confirm_left(u_cmd_exec.confirm_left),
-    .confirm_held(u_cmd_exec.confirm_held),
     .confirm_state(u_cmd_exec.confirm_deciding),
     .confirm_start(u_cmd_exec.confirm_start),
     .confirm_run(confirm_run),
