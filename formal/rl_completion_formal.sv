@@ -19,6 +19,7 @@ module rl_completion_formal
     input logic                     tap_cancel,
     input logic                     status_pop,
     input logic    [WATCHDOG_W-1:0] watchdog_request,
+    input logic    [ NUM_GROUP-1:0] confirm_groups,
 
     // Run and repair sides
     input logic    run_done,
@@ -29,11 +30,12 @@ module rl_completion_formal
   localparam int NUM_MEM = 2;
   localparam int RUN_BOUND = WATCHDOG_MAX + DRAIN_MAX + 1;
   localparam int PROGRESS_BOUND = RUN_BOUND + 1;
-  localparam int AUTO_COUNT = BUILD_HAS_BIRA ? 4 : 3;
+  localparam int AUTO_QUEUED = BUILD_HAS_BIRA ? 4 : 3;
+  localparam int AUTO_COUNT = AUTO_QUEUED + (BUILD_HAS_BIRA ? CONFIRM_STEPS : 0);
   localparam int AGE_W = 4;
-  localparam int TAG_W = 3;
+  localparam int TAG_W = 4;
   localparam int QUEUE_W = $clog2(CMD_QUEUE_DEPTH + 1);
-  localparam int STATUS_W = $clog2(STATUS_DEPTH + 1);
+  localparam int STATUS_W = $clog2(STATUS_FIFO_DEPTH + 1);
   localparam int SEQUENCE_W = 8;
 
   function automatic mem_cfg_t lane_table(int group);
@@ -63,6 +65,7 @@ module rl_completion_formal
   logic [QUEUE_W-1:0] queue_count;
   logic auto_active;
   logic done;
+  logic confirm_run;
   logic command_running;
   logic status_posted;
   logic run_start;
@@ -94,6 +97,7 @@ module rl_completion_formal
       .abort_request(abort_request),
       .tap_cancel(tap_cancel),
       .watchdog(watchdog),
+      .confirm_groups(confirm_groups),
       .status_pop(status_pop),
       .status_valid(status_valid),
       .status_sequence(status_sequence),
@@ -105,6 +109,7 @@ module rl_completion_formal
       .queue_count(queue_count),
       .auto_active(auto_active),
       .done(done),
+      .confirm_run(confirm_run),
       .command_running(command_running),
       .status_posted(status_posted),
       .run_start(run_start),
@@ -212,7 +217,7 @@ module rl_completion_formal
   logic [AGE_W-1:0] progress_age;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !command_running) begin
+    if (!rst_n || !command_running || status_posted || dut.confirm_deciding) begin
       command_age <= '0;
     end else if (command_age != '1) begin
       command_age <= command_age + 1'b1;
@@ -247,7 +252,7 @@ module rl_completion_formal
       post_sequence <= '0;
       for (int step = 0; step < AUTO_COUNT; step++) begin
         shadow_opcode[step] <= (step == 0) ? CMD_FUSE_LOAD :
-            (step == 2) ? CMD_RUN : CMD_REPAIR_APPLY;
+            (step % 2 == 0) ? CMD_RUN : CMD_REPAIR_APPLY;
         shadow_source[step] <= SRC_AUTO;
       end
     end else begin
@@ -268,18 +273,55 @@ module rl_completion_formal
     return (read_ptr + offset) % CMD_QUEUE_DEPTH;
   endfunction
 
+  // Confirmation steps of the power-on sequence, which wait outside the queue
+  logic deciding;
+  logic running_step;
+  logic running_confirm;
+  logic [STATUS_W-1:0] pending_confirm;
+  logic [STATUS_W-1:0] queued_auto;
+
+  assign deciding = dut.confirm_deciding;
+  assign running_step = command_running && !deciding;
+  assign running_confirm = running_step && dut.current_source == SRC_AUTO
+      && dut.current_sequence >= SEQUENCE_W'(AUTO_QUEUED);
+  assign pending_confirm = STATUS_W'(dut.confirm_left) - STATUS_W'(running_confirm);
+
+  // Count the power-on steps in the queue
+  always_comb begin
+    queued_auto = '0;
+    for (int offset = 0; offset < CMD_QUEUE_DEPTH; offset++) begin
+      if (QUEUE_W'(offset) < queue_count && dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].source == SRC_AUTO) begin
+        queued_auto = queued_auto + 1'b1;
+      end
+    end
+  end
+
   // Invariants that close the induction: queue contents in sequence order
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (!dut.sampled) begin
         assert (queue_count == '0 && !command_running && in_flight == '0);
-        assert (dut.status_count == '0 && !dut.auto_active);
+        assert (dut.status_count == '0 && !dut.auto_active && dut.confirm_left == '0);
       end
-      if (command_running) begin
+      if (running_step) begin
         assert (dut.current_sequence == post_sequence);
         assert (dut.current_opcode == shadow_opcode[post_tag]);
         assert (dut.current_source == shadow_source[post_tag]);
       end
+      if (deciding) begin
+        assert (dut.confirm_left != '0 && dut.auto_remaining == dut.confirm_left);
+        assert (dut.confirm_sequence == post_sequence);
+        assert (queued_auto == '0);
+      end
+      if (running_confirm) begin
+        assert (dut.confirm_sequence == post_sequence);
+      end
+      if (running_step && dut.current_source == SRC_AUTO && !running_confirm) begin
+        assert (dut.current_sequence < SEQUENCE_W'(AUTO_QUEUED));
+      end
+      assert (queue_count <= QUEUE_W'(CMD_QUEUE_DEPTH));
       assert (int'(dut.write_ptr) == queue_slot(int'(dut.read_ptr), int'(queue_count)));
       for (int offset = 0; offset < CMD_QUEUE_DEPTH; offset++) begin
         if (QUEUE_W'(offset) < queue_count) begin
@@ -290,15 +332,77 @@ module rl_completion_formal
           )].opcode <= CMD_SOFT_RESET);
           assert (dut.queue[queue_slot(
               int'(dut.read_ptr), offset
-          )].sequence_number == post_sequence + SEQUENCE_W'(command_running) + SEQUENCE_W'(offset));
+          )].opcode == shadow_opcode[dut.queue[queue_slot(
+              int'(dut.read_ptr), offset
+          )].sequence_number[TAG_W-1:0]]);
           assert (dut.queue[queue_slot(
               int'(dut.read_ptr), offset
-          )].opcode == shadow_opcode[post_tag+TAG_W'(command_running)+TAG_W'(offset)]);
-          assert (dut.queue[queue_slot(
+          )].source == shadow_source[dut.queue[queue_slot(
               int'(dut.read_ptr), offset
-          )].source == shadow_source[post_tag+TAG_W'(command_running)+TAG_W'(offset)]);
+          )].sequence_number[TAG_W-1:0]]);
+          if (dut.queue[queue_slot(int'(dut.read_ptr), offset)].source == SRC_AUTO) begin
+            assert (QUEUE_W'(offset) < QUEUE_W'(queued_auto));
+            assert (dut.queue[queue_slot(
+                int'(dut.read_ptr), offset
+            )].sequence_number == post_sequence + SEQUENCE_W'(running_step) + SEQUENCE_W'(offset));
+            assert (dut.queue[queue_slot(
+                int'(dut.read_ptr), offset
+            )].sequence_number < SEQUENCE_W'(AUTO_QUEUED));
+          end else begin
+            assert (dut.queue[queue_slot(int'(dut.read_ptr), offset)].sequence_number ==
+                    post_sequence + SEQUENCE_W'(running_step) + SEQUENCE_W'(offset) +
+                    SEQUENCE_W'(pending_confirm));
+          end
         end
       end
+
+      // Power-on steps left: the queued ones, the running one and the confirmation steps
+      assert (STATUS_W'(dut.auto_remaining) == queued_auto + pending_confirm
+          + STATUS_W'(running_step && dut.current_source == SRC_AUTO));
+      assert (dut.confirm_left == '0 || dut.auto_remaining != '0);
+      assert (STATUS_W'(dut.confirm_left) <= STATUS_W'(AUTO_COUNT - AUTO_QUEUED));
+      assert (dut.confirm_left == '0 || dut.confirm_sequence == SEQUENCE_W'(AUTO_COUNT)
+          - SEQUENCE_W'(dut.confirm_left));
+      if (queued_auto != '0 || (running_step && dut.current_source == SRC_AUTO
+                                && !running_confirm)) begin
+        assert (STATUS_W'(dut.confirm_left) == STATUS_W'(AUTO_COUNT - AUTO_QUEUED));
+      end
+      if (running_step && dut.current_source != SRC_AUTO) begin
+        assert (pending_confirm == '0);
+      end
+
+      // Confirmation steps start only once every queued power-on step has posted
+      if (deciding || running_confirm) begin
+        assert (queued_auto == '0);
+      end
+
+      // Due confirmation steps are being decided or run, never left waiting
+      if (dut.confirm_left != '0 && dut.auto_remaining == dut.confirm_left) begin
+        assert (deciding || running_confirm);
+      end
+
+      // Power-on steps not yet posted, in the shadow as the sequence put them
+      for (int step = 0; step < AUTO_COUNT; step++) begin
+        if (step >= AUTO_COUNT - int'(dut.auto_remaining)) begin
+          assert (shadow_source[TAG_W'(step)] == SRC_AUTO);
+          assert (shadow_opcode[TAG_W'(step)] == ((step == 0) ? CMD_FUSE_LOAD :
+              (step % 2 == 0) ? CMD_RUN : CMD_REPAIR_APPLY));
+        end
+      end
+      assert (dut.auto_remaining == '0 || post_sequence == SEQUENCE_W'(AUTO_COUNT)
+          - SEQUENCE_W'(dut.auto_remaining));
+      // Executor states are numbered idle, run, repair, confirm
+      if (dut.state == 2'd1) begin
+        assert (dut.current_opcode == CMD_RUN);
+      end
+      if (dut.state == 2'd2) begin
+        assert (dut.current_opcode == CMD_FUSE_LOAD || dut.current_opcode == CMD_REPAIR_APPLY);
+      end
+
+      // Status FIFO pointers stay inside its nine entries
+      assert (int'(dut.u_status_fifo.read_ptr) < STATUS_FIFO_DEPTH);
+      assert (int'(dut.u_status_fifo.write_ptr) == (int'(dut.u_status_fifo.read_ptr)
+          + int'(dut.status_count)) % STATUS_FIFO_DEPTH);
     end
   end
 
@@ -314,10 +418,10 @@ module rl_completion_formal
       // The completion-status FIFO never overflows, and space is reserved for every command
       assert (!(status_posted && dut.status_full));
       assert ((STATUS_W + 1)'(in_flight) + (STATUS_W + 1)'(dut.status_count) <=
-              (STATUS_W + 1)'(STATUS_DEPTH));
+              (STATUS_W + 1)'(STATUS_FIFO_DEPTH));
 
       // Exactly one completion per accepted command, in order
-      assert (in_flight == STATUS_W'(queue_count) + STATUS_W'(command_running));
+      assert (in_flight == STATUS_W'(queue_count) + STATUS_W'(running_step) + pending_confirm);
       assert (in_flight == dut.outstanding);
       assert (!status_posted || in_flight != '0);
       assert (!status_posted || dut.post_record.sequence_number == post_sequence);
@@ -337,6 +441,7 @@ module rl_completion_formal
       cover (status_posted && dut.post_record.status == ST_TIMEOUT);
       cover (status_posted && dut.post_record.status == ST_ABORTED && queue_count == 3'(3));
       cover (push && dut.status_count == STATUS_W'(STATUS_DEPTH - 1));
+      cover (status_posted && dut.post_record.status == ST_SKIPPED && dut.confirm_deciding);
       cover (done);
     end
   end

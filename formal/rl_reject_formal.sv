@@ -27,9 +27,11 @@ module rl_reject_formal
   localparam int UCODE_DEPTH = 4;
   localparam int REJECT_BOUND = 64;
   localparam int ANSWER_BOUND = 6;
-  localparam int AUTO_COUNT = BUILD_HAS_BIRA ? 4 : 3;
+  localparam int AUTO_QUEUED = BUILD_HAS_BIRA ? 4 : 3;
+  localparam int AUTO_COUNT = AUTO_QUEUED + (BUILD_HAS_BIRA ? CONFIRM_STEPS : 0);
   localparam int AGE_W = 7;
-  localparam int STATUS_W = $clog2(STATUS_DEPTH + 1);
+  localparam int STATUS_W = $clog2(STATUS_FIFO_DEPTH + 1);
+  localparam int SEQUENCE_W = 8;
   localparam int RUN_USED_W = CMD_RUN_HOLD_BIT + 1;
   localparam int APPLY_USED_W = CMD_APPLY_MERGE_BIT + 1;
 
@@ -101,6 +103,7 @@ module rl_reject_formal
       .busy(busy),
       .irq(irq),
       .soft_reset(soft_reset),
+      .confirm_run(),
       .verdict(verdict),
       .lane_tested('0),
       .ucode(ucode_bus.store),
@@ -197,27 +200,58 @@ module rl_reject_formal
     end
   end
 
-  // Commands accepted, completions posted and records waiting to be popped
+  // Commands accepted, completions posted and records waiting to be popped. The power-on
+  // confirmation steps still to post have entries of their own.
   logic [STATUS_W-1:0] in_flight;
   logic [STATUS_W-1:0] records;
+  logic [STATUS_W-1:0] confirm_waiting;
   logic push;
   logic post;
   logic record_pop;
+  logic confirm_post;
 
   assign push = dut.command_push;
   assign post = dut.status_posted;
   assign record_pop = dut.status_pop && records != '0;
+  assign confirm_post = post && dut.u_cmd_exec.post_record.source == SRC_AUTO
+      && dut.u_cmd_exec.post_record.sequence_number >= SEQUENCE_W'(AUTO_QUEUED);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight <= '0;
-      records   <= '0;
+      records <= '0;
+      confirm_waiting <= '0;
     end else if (dut.u_cmd_exec.auto_load) begin
       in_flight <= STATUS_W'(AUTO_COUNT);
-      records   <= '0;
+      records <= '0;
+      confirm_waiting <= STATUS_W'(AUTO_COUNT - AUTO_QUEUED);
     end else begin
       in_flight <= in_flight + STATUS_W'(push) - STATUS_W'(post);
-      records   <= records + STATUS_W'(post) - STATUS_W'(record_pop);
+      records <= records + STATUS_W'(post) - STATUS_W'(record_pop);
+      confirm_waiting <= confirm_waiting - STATUS_W'(confirm_post);
+    end
+  end
+
+  // Confirmation steps waiting outside the queue
+  logic deciding;
+  logic running_step;
+  logic running_confirm;
+  logic [STATUS_W-1:0] pending_confirm;
+  logic [STATUS_W-1:0] queued_auto;
+
+  assign deciding = dut.u_cmd_exec.confirm_deciding;
+  assign running_step = dut.command_running && !deciding;
+  assign running_confirm = running_step && dut.u_cmd_exec.current_source == SRC_AUTO
+      && dut.u_cmd_exec.current_sequence >= SEQUENCE_W'(AUTO_QUEUED);
+  assign pending_confirm = STATUS_W'(dut.u_cmd_exec.confirm_left) - STATUS_W'(running_confirm);
+
+  always_comb begin
+    queued_auto = '0;
+    for (int offset = 0; offset < CMD_QUEUE_DEPTH; offset++) begin
+      if (3'(offset) < dut.queue_count && dut.u_cmd_exec.queue[(int'(dut.u_cmd_exec.read_ptr)
+          + offset) % CMD_QUEUE_DEPTH].source == SRC_AUTO) begin
+        queued_auto = queued_auto + 1'b1;
+      end
     end
   end
 
@@ -254,7 +288,7 @@ module rl_reject_formal
 
   assign group_bad = mask == '0;
   assign no_space = (STATUS_W + 1)'(in_flight) + (STATUS_W + 1)'(records) >=
-      (STATUS_W + 1)'(STATUS_DEPTH);
+      (STATUS_W + 1)'(STATUS_DEPTH) + (STATUS_W + 1)'(confirm_waiting);
   assign must_reject = !known || reserved_set || pstrb != 4'hF || !pprot[0] || no_space
       || (opcode == 4'(CMD_RUN) && (group_bad || program_select == 2'd3))
       || (opcode == 4'(CMD_REPAIR_APPLY) && pwdata[CMD_APPLY_MERGE_BIT] && !BUILD_HAS_BIRA);
@@ -308,7 +342,37 @@ module rl_reject_formal
       // Counts agree with the executor
       assert (in_flight == dut.u_cmd_exec.outstanding);
       assert (records == dut.u_cmd_exec.status_count);
-      assert (in_flight == STATUS_W'(dut.queue_count) + STATUS_W'(dut.command_running));
+      assert (in_flight == STATUS_W'(dut.queue_count) + STATUS_W'(running_step) + pending_confirm);
+      assert (confirm_waiting == STATUS_W'(dut.u_cmd_exec.confirm_left));
+      if (deciding) begin
+        assert (dut.u_cmd_exec.confirm_left != '0);
+        assert (dut.u_cmd_exec.auto_remaining == dut.u_cmd_exec.confirm_left);
+      end
+      if (running_confirm) begin
+        assert (dut.u_cmd_exec.confirm_left != '0);
+        assert (dut.u_cmd_exec.current_sequence == SEQUENCE_W'(AUTO_COUNT)
+            - SEQUENCE_W'(dut.u_cmd_exec.confirm_left));
+      end
+      assert (STATUS_W'(dut.u_cmd_exec.confirm_left) <= STATUS_W'(AUTO_COUNT - AUTO_QUEUED));
+      assert (STATUS_W'(dut.u_cmd_exec.auto_remaining) == queued_auto + pending_confirm
+          + STATUS_W'(running_step && dut.u_cmd_exec.current_source == SRC_AUTO));
+      if (queued_auto != '0 || (running_step && dut.u_cmd_exec.current_source == SRC_AUTO
+                                && !running_confirm)) begin
+        assert (STATUS_W'(dut.u_cmd_exec.confirm_left) == STATUS_W'(AUTO_COUNT - AUTO_QUEUED));
+      end
+      if (running_step && dut.u_cmd_exec.current_source != SRC_AUTO) begin
+        assert (pending_confirm == '0);
+      end
+
+      // Confirmation steps start only once every queued power-on step has posted
+      if (deciding || running_confirm) begin
+        assert (queued_auto == '0);
+      end
+
+      // Due confirmation steps are being decided or run, never left waiting
+      if (dut.u_cmd_exec.confirm_left != '0 && dut.u_cmd_exec.auto_remaining == dut.u_cmd_exec.confirm_left) begin
+        assert (deciding || running_confirm);
+      end
 
       // An issued APB access is in the register engine or being answered
       assert (!dut.u_apb.issued || pready ||
@@ -325,12 +389,23 @@ module rl_reject_formal
             dut.queue_count == 3'(CMD_QUEUE_DEPTH)) begin
           assert (dut.u_cmd_exec.queue[slot].opcode >= CMD_RUN);
           assert (dut.u_cmd_exec.queue[slot].opcode <= CMD_SOFT_RESET);
+          if (dut.u_cmd_exec.queue[slot].source == SRC_AUTO) begin
+            assert (dut.u_cmd_exec.queue[slot].sequence_number < SEQUENCE_W'(AUTO_QUEUED));
+          end
+        end
+      end
+
+      // Queued power-on steps come before every queued command
+      for (int offset = 0; offset < CMD_QUEUE_DEPTH; offset++) begin
+        if (3'(offset) < dut.queue_count) begin
+          assert ((dut.u_cmd_exec.queue[(int'(dut.u_cmd_exec.read_ptr) + offset)
+              % CMD_QUEUE_DEPTH].source == SRC_AUTO) == (STATUS_W'(offset) < queued_auto));
         end
       end
 
       // Completion records and commands in flight never exceed the status FIFO
       assert ((STATUS_W + 1)'(in_flight) + (STATUS_W + 1)'(records) <=
-              (STATUS_W + 1)'(STATUS_DEPTH));
+              (STATUS_W + 1)'(STATUS_FIFO_DEPTH));
     end
   end
 
