@@ -14,18 +14,19 @@ Design
 
    * - Issue
      - Reason
-   * - Serial memories need a confirmation run
+   * - Serial repairs are confirmed by a rerun
      - The serial location rule locates one faulty cell per word (see Fault location in the
        specification). Two faulty bits in one word, intra-word coupling faults and
        intermittent cells can leave failures that the analysis does not see, or locate a
        good bit. A memory with any suspect read therefore gets the verdict repairable
        unconfirmed (6), and almost every failing serial memory gets it, because the later
-       positions of a locating pass are suspect. The repair is confirmed only by applying it
-       and running the memory again. The power-on sequence does not run that confirmation
-       itself, so after power-on you must run the groups of memories with verdict 6 again
-       (the merged repair is already applied). ``poweron_confirm`` and
-       ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
-       word, where the confirmation run fails as the model predicts.
+       positions of a locating pass are suspect. The power-on sequence confirms such
+       repairs itself in two rounds of a rerun and a merged apply (see Power-on sequence in
+       the specification), so a single stuck cell and two faulty bits in one word end
+       repairable at ``done``. A memory that needs a third round, or that a run started by
+       software leaves unconfirmed, still needs its group run again after the merged apply.
+       ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
+       two faulty bits in one word.
    * - Size of the block
      - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.

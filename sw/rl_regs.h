@@ -105,6 +105,12 @@
 #define RL_SOURCE_TAP        1u
 #define RL_SOURCE_POWER_ON   2u
 
+/* Power-on sequence: steps 0 to 3, then a confirmation run and a merged apply per round.
+   Without rl_bira the sequence is steps 0 to 2. */
+#define RL_POWER_ON_ROUNDS        2u
+#define RL_POWER_ON_STEPS         (4u + 2u * RL_POWER_ON_ROUNDS)
+#define RL_POWER_ON_STEPS_NO_BIRA 3u
+
 /* ERROR fields */
 #define RL_ERROR_CODE(v)     ((v) & 0xFFu)
 #define RL_ERROR_COUNT(v)    (((v) >> 8) & 0xFFFFu)
@@ -150,6 +156,7 @@
 #define RL_ST_OK             0x00u
 #define RL_ST_ABORTED        0x01u
 #define RL_ST_TIMEOUT        0x02u
+#define RL_ST_SKIPPED        0x03u
 #define RL_ST_FUSE_CRC       0x10u
 #define RL_ST_FUSE_HEADER    0x11u
 #define RL_ST_FUSE_RANGE     0x12u

@@ -19,6 +19,7 @@ module tb_cover_status
       bins ok = {ST_OK};
       bins aborted = {ST_ABORTED};
       bins timeout = {ST_TIMEOUT};
+      bins skipped = {ST_SKIPPED};
       bins fuse_crc = {ST_FUSE_CRC};
       bins fuse_header = {ST_FUSE_HEADER};
       bins fuse_range = {ST_FUSE_RANGE};
