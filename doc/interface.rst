@@ -134,7 +134,7 @@ or above a memory's width are driven 0 and ignored on input.
    * - ``busy``
      - out
      - 1
-     - A command is queued or running
+     - A command is queued or running, the steps of the power-on sequence included
    * - ``irq``
      - out
      - 1
@@ -1117,7 +1117,9 @@ column. The analysis sees every failing read except the suspect reads of serial 
 allocates spares online for must-repair lines (a row with more failing columns than spare
 columns left, or a column with more failing rows than spare rows left), keeps up to eight
 further failing cells per memory, and allocates the remaining spares when the memory's
-group ends by trying every assignment. A failure on a line served by an active spare marks
+group ends by trying every assignment. When several assignments cover the stored cells
+(for example a spare row or a spare column for a single cell), which one is taken is free.
+A failure on a line served by an active spare marks
 that spare defective, and the line is moved to another free spare of the same kind or the
 memory is unrepairable. When the failing cell lies on both an active spare row and an
 active spare column, the spare row is taken as defective. A read with three or more
@@ -1172,7 +1174,8 @@ The allocation that the analysis publishes never enables a flagged spare.
    * - 2
      - repairable
      - Failures found, and the allocation covers them all. In a confirmation run of the
-       power-on sequence, also a memory that passes after failing before
+       power-on sequence, also a memory that passes after the verdict repairable or
+       repairable unconfirmed
    * - 3
      - unrepairable
      - Failures found that the spares cannot cover
@@ -1265,8 +1268,8 @@ run finds its failures. In a merge of active and fuse spares, the lines of flagg
 spares are placed before the fuse lines. Without flags every word is applied unchanged.
 
 The words are shifted through the chain of all collars, activated together, then shifted
-out again while being shifted back in and compared. An apply takes about
-2 x NUM_MEM x 56 + NUM_MEM + 10 cycles. A difference ends the command with
+out again while being shifted back in and compared. An apply posts its record at most
+2 x NUM_MEM x 56 + NUM_MEM + 10 cycles after it starts. A difference ends the command with
 ``VERIFY_FAIL``.
 
 The active repairs change in the one cycle in which the new words are activated.
@@ -1339,44 +1342,60 @@ A confirmation run replaces the verdicts of the memories of its groups as any ru
 Its analysis starts from the spares now active in the collars, as in any later run, so a
 failure on an active spare marks that spare defective and moves its line to a free spare.
 The one difference is the verdict of a memory that passes. It reads repairable (2) when
-its verdict before the run was repairable, unrepairable or repairable unconfirmed, and
-pass (1) when it was pass. At ``done`` the verdicts are these:
+its verdict before the run was repairable or repairable unconfirmed, unrepairable (3) when
+it was unrepairable, because the cells that made it unrepairable need not fail again, and
+pass (1) when it was pass.
+
+Note that the rounds act on the analysis as it is. A fault that the serial rule locates at
+a good bit (see Fault location) fails again in the round that follows, on the line of the
+spare that the analysis put on that good bit, so that spare is flagged defective and its
+line moves to another spare. The flags go into the merged image. When several covers fit
+the located cells (see Redundancy analysis and verdicts), the cover taken decides whether
+round 1 already passes, so the number of rounds that run, their records and the spares at
+``done`` can differ for the same faults.
+
+At ``done``, the first of these rules that matches gives the verdict of a memory:
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Verdict at ``done``
-   * - Lane disabled, or step 2 rejected
+   * - Lane disabled, or step 2 rejected or flushed by an abort before it started
      - Not tested (0)
-   * - Group stopped or never started by an abort or the watchdog
+   * - Its group was stopped, or left pending, by an abort or the watchdog in the last run
+       of the sequence that started and included that group
      - Incomplete (4)
-   * - Group not rerun
-     - The verdict of step 2
-   * - Rerun, and passed the last confirmation run that included it
-     - Repairable (2) when it failed before that run, pass (1) otherwise
-   * - Rerun, and failed the last confirmation run that included it
-     - Repairable (2), unrepairable (3) or repairable unconfirmed (6), from the analysis of
-       that run
-   * - Still unconfirmed after round 2
-     - Repairable unconfirmed (6). Step 7 has applied the allocation of its round-2 run,
-       and that allocation has not been confirmed. You confirm it by running its group
-       again, as after any run
+   * - Any other
+     - The verdict of the last run of the sequence that ran its group (step 2, round 1 or
+       round 2), with the rule above for a memory that passes a confirmation run
+
+A memory that still reads repairable unconfirmed (6) at ``done`` has the allocation of its
+last run applied by the apply that followed that run, unless that apply was aborted (see
+eFuse image and repair). That allocation has not been confirmed, and you confirm it by
+running its group again, as after any run.
 
 Queue and completion-status entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The steps hold queue entries and completion-status entries as accepted commands do.
-Steps 0 to 3 fill the 4-entry queue when the sequence starts. The confirmation steps take
-no queue entry, because they are decided late. Once step 3 has posted, the executor runs
-or leaves out steps 4 to 7 itself, ahead of any command in the queue. Their
-completion-status entries are kept from the start: the completion-status FIFO has nine
-entries, and a command is accepted only when the accepted commands and the unread records
-hold fewer than five of them, not counting the confirmation steps that have not yet posted
-(see Commands). So during the sequence one further command can be accepted, as soon as
-step 0 has left the queue. Once the confirmation steps have posted, their records count
-like any other, so after ``done`` a command is accepted only when fewer than five records
-are unread.
+With rl_bira, steps 0 to 3 fill the 4-entry queue when the sequence starts. The
+confirmation steps take no queue entry, because they are decided late. Once step 3 has
+posted, the executor runs or leaves out steps 4 to 7 itself, ahead of any command in the
+queue. Their completion-status entries are kept from the start: the completion-status FIFO
+has nine entries, and a command is accepted only when the accepted commands and the unread
+records hold fewer than five of them, not counting the confirmation steps that have not
+yet posted (see Commands). So during the sequence one further command can be accepted, as
+soon as step 0 has left the queue. Once the confirmation steps have posted, their records
+count like any other, so after ``done`` a command is accepted only when fewer than five
+records are unread. Without rl_bira, steps 0 to 2 leave one queue entry free, so two
+commands can be accepted while their records are unread.
+
+The confirmation steps count as queued from the start of the sequence until each has
+posted. ``busy`` therefore stays high from the start of the sequence to the record of its
+last step, and an ``ABORT`` at any time before that flushes the confirmation steps left.
+``STATUS[3:1]`` counts only the steps and commands in the 4-entry queue, and ``STATUS[0]``
+is set while a step or command runs or a confirmation step is decided.
 
 A command accepted during the sequence, over APB or the TAP, gets sequence number 8 (3
 without rl_bira) or a later one. It waits in the queue and runs after step 7 has posted,
@@ -1421,13 +1440,21 @@ queue. The sequence does not restart after it (see Clocks and resets).
 Bound
 ~~~~~
 
-The sequence runs at most one fuse load, three runs and four applies. The fuse load waits
-at most 256 cycles for each of at most 3 x NUM_MEM + 2 image words, an apply takes the
-fixed time of the chain, and each run ends by the watchdog at the latest, which is
-2^32 - 1 cycles at its reset value. Between the record of one step and the start of the
-next at most 2 cycles pass, and a left-out step posts in one cycle. The confirmation runs
-test only groups of serial memories, so each takes about as long as those groups took in
-step 2, plus the time that their records hold the groups on a full log.
+The sequence runs at most one fuse load, three runs and four applies, and it ends at most
+this many cycles after the core leaves reset:
+
+* the fuse load, which waits at most 256 cycles for each of at most 3 x NUM_MEM + 2 image
+  words,
+* four applies, each at most 2 x NUM_MEM x 56 + NUM_MEM + 10 cycles,
+* three runs. Each is stopped by the watchdog at the latest, ``WATCHDOG`` cycles after it
+  starts (2^32 - 1 at the reset value), and then ends as any stopped run does, once its
+  reads in flight are logged, or dropped after ``HOLD_TIMEOUT`` cycles of holding, and its
+  analysis has finished,
+* 2 cycles from the record of each step to the start of the next, and 1 cycle for each
+  left-out step.
+
+A run of the sequence that is not stopped takes its test time plus the time its records
+hold the groups on a full log. The confirmation runs test only groups of serial memories.
 
 TAP
 ---
