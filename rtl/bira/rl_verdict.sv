@@ -18,18 +18,23 @@ module rl_verdict
 );
 
   verdict_e [NUM_MEM-1:0] verdict_next;
-  logic [NUM_MEM-1:0] failed_before;
+  logic [NUM_MEM-1:0] repairable_before;
+  logic [NUM_MEM-1:0] unrepairable_before;
 
-  // Remember which memories of a confirmation run failed before it. In the run_start cycle
-  // the verdicts still show the previous run, because the run clears its flags a cycle later.
+  // Remember the verdicts that a memory passing a confirmation run keeps. In the run_start
+  // cycle the verdicts still show the previous run, because the run clears its flags a
+  // cycle later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      failed_before <= '0;
+      repairable_before   <= '0;
+      unrepairable_before <= '0;
     end else if (bira.run_start) begin
       for (int mem = 0; mem < NUM_MEM; mem++) begin
         if (bira.run_lanes[mem]) begin
-          failed_before[mem] <= HAS_BIRA && confirm_run && verdict[mem] inside {
-              VERDICT_REPAIRABLE, VERDICT_UNREPAIRABLE, VERDICT_UNCONFIRMED};
+          repairable_before[mem] <= HAS_BIRA && confirm_run
+              && verdict[mem] inside {VERDICT_REPAIRABLE, VERDICT_UNCONFIRMED};
+          unrepairable_before[mem] <= HAS_BIRA && confirm_run
+              && verdict[mem] == VERDICT_UNREPAIRABLE;
         end
       end
     end
@@ -42,8 +47,12 @@ module rl_verdict
         verdict_next[mem] = VERDICT_NOT_TESTED;
       end else if (lane_incomplete[mem]) begin
         verdict_next[mem] = VERDICT_INCOMPLETE;
+      end else if (!mem_fail[mem] && repairable_before[mem]) begin
+        verdict_next[mem] = VERDICT_REPAIRABLE;
+      end else if (!mem_fail[mem] && unrepairable_before[mem]) begin
+        verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (!mem_fail[mem]) begin
-        verdict_next[mem] = failed_before[mem] ? VERDICT_REPAIRABLE : VERDICT_PASS;
+        verdict_next[mem] = VERDICT_PASS;
       end else if (HAS_BIRA && bira.analyzed[mem] && !bira.repairable[mem]) begin
         verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (HAS_BIRA && bira.analyzed[mem]) begin
