@@ -13,7 +13,29 @@ function automatic int smoke_serial_memory();
   return -1;
 endfunction
 
-// Power on with autostart and the log streamed, and run a task once a confirmation run starts
+bit smoke_watch_stop;
+
+// Cycles from the start of each apply to its record, against the bound of the specification
+task automatic smoke_watch_applies();
+  int unsigned bound;
+  int unsigned started;
+  bound = 2 * NUM_MEM * 56 + NUM_MEM + 10;
+`ifndef RL_NETLIST
+  while (!smoke_watch_stop) begin
+    @(posedge clk);
+    if (dut.u_access.u_cmd_exec.repair_apply) begin
+      started = cycle;
+      while (!dut.u_access.u_cmd_exec.repair_done && !smoke_watch_stop) @(posedge clk);
+      note($sformatf("apply took %0d cycles, bound %0d", cycle - started, bound));
+      check(cycle - started <= bound, $sformatf(
+            "apply took %0d cycles, past the bound of %0d", cycle - started, bound));
+    end
+  end
+`endif
+endtask
+
+// Power on with autostart and the log streamed, and write a command or ABORT once a
+// confirmation run starts
 task automatic smoke_power_on(input bit abort_in_confirmation);
   longint unsigned limit;
   bit error;
@@ -21,6 +43,10 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   check(1'b0, "the power-on smoke test probes the RTL");
   return;
 `else
+  smoke_watch_stop = 1'b0;
+  fork
+    smoke_watch_applies();
+  join_none
   sink.clear();
   sink.set_ready();
   autostart = 1'b1;
@@ -32,6 +58,7 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   while (!dut.u_access.confirm_run && !done && cycle < limit) @(posedge clk);
   autostart = 1'b0;
   check(dut.u_access.confirm_run, "no confirmation run started");
+  for (int m = 0; m < NUM_MEM; m++) rdata_flip[m] = '0;
   wait_cycles(200);
   if (abort_in_confirmation) begin
     note("abort during the confirmation run");
@@ -43,6 +70,8 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   end
   while (!done && cycle < limit) wait_cycles(500);
   check(done, "power-on sequence did not finish");
+  smoke_watch_stop = 1'b1;
+  wait_cycles(2);
 `endif
 endtask
 
@@ -90,11 +119,22 @@ task automatic test_poweron_smoke();
   int group;
   int address;
   int bit_index;
+  int partner;
   if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
   memory = smoke_serial_memory();
   check(memory >= 0, "no serial memory with three rows and four bits");
   if (memory < 0) return;
-  group = int'(MEM_TABLE[memory].group);
+  group   = int'(MEM_TABLE[memory].group);
+
+  // Another memory of the group fails three bits of every read in the power-on run only
+  partner = -1;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    if (m != memory && int'(MEM_TABLE[m].group) == group && MEM_TABLE[m].width >= 3) partner = m;
+  end
+  if (partner >= 0) begin
+    rdata_flip[partner] = DATA_W'(3'b111);
+    note($sformatf("memory %0d fails bits 0 to 2 of every read until round 1", partner));
+  end
   fuse_program(memories, repairs);
 
   // Place one stuck cell away from the entry and exit bits
@@ -113,7 +153,8 @@ task automatic test_poweron_smoke();
   read_verdicts(verdicts);
   for (int m = 0; m < NUM_MEM; m++) begin
     logic [2:0] expected;
-    expected = (m == memory) ? VERDICT_REPAIRABLE : VERDICT_PASS;
+    expected = (m == memory) ? VERDICT_REPAIRABLE :
+        (m == partner) ? VERDICT_UNREPAIRABLE : VERDICT_PASS;
     check(verdict_of(verdicts, m) == expected && mem_verdict[m] == expected, $sformatf(
           "memory %0d: verdict %0d at done, expected %0d", m, verdict_of(verdicts, m), expected));
   end
