@@ -773,7 +773,7 @@ task automatic test_meet_abort_power_on();
   int memory;
   int steps;
   int aborted_at;
-  int hits[5];
+  int hits[4+CONFIRM_STEPS+1];
   int delays[$];
   int unsigned chain_starts;
   cmd_opcode_e opcodes[$];
@@ -781,8 +781,12 @@ task automatic test_meet_abort_power_on();
   repair = meet_repair_word(memory, 0);
   blank  = '0;
   fuse_program('{memory}, '{repair});
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
+  steps   = BUILD_HAS_BIRA ? 4 + CONFIRM_STEPS : 3;
   opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  for (int round = 0; round < POWER_ON_ROUNDS; round++) begin
+    opcodes.push_back(CMD_RUN);
+    opcodes.push_back(CMD_REPAIR_APPLY);
+  end
   foreach (hits[index]) hits[index] = 0;
 
   // Abort delays from the end of the core reset, finer near the start
@@ -876,6 +880,10 @@ task automatic test_meet_abort_power_on();
     while (!done && cycle < limit) wait_cycles(200);
     check(done, $sformatf("%s: done never rose", what));
     expect_completion(5000, 3, CMD_REPAIR_APPLY, SRC_AUTO, ST_ABORTED, what);
+    for (int index = 4; index < steps; index++) begin
+      expect_completion(5000, index, opcodes[index], SRC_AUTO, ST_ABORTED, $sformatf(
+                        "%s, confirmation step %0d", what, index));
+    end
     reg_read(REG_STATUS, value);
     check(value[8] && !value[9] && value[3:0] == 4'h0, $sformatf("%s: STATUS 0x%08h", what, value));
     meet_repair_is(memory, repair, same_new);
@@ -1975,20 +1983,27 @@ task automatic test_meet_power_on_command();
   bit error;
   int unsigned cycles;
   int steps;
+  int queued;
   int accepted = 0;
   int memories[$];
   repair_t repairs[$];
   completion_t entry;
   cmd_opcode_e opcodes[$];
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
+  queued  = BUILD_HAS_BIRA ? 4 : 3;
+  steps   = BUILD_HAS_BIRA ? 4 + CONFIRM_STEPS : 3;
   opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  for (int round = 0; round < POWER_ON_ROUNDS; round++) begin
+    opcodes.push_back(CMD_RUN);
+    opcodes.push_back(CMD_REPAIR_APPLY);
+  end
   fuse_program(memories, repairs);
   autostart = 1'b1;
   core_reset(4);
 
   // Write commands from the first access on. Until the first step leaves the queue they may
   // meet a full queue. The free entries are then taken, and the next command is rejected.
-  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - steps; attempt++) begin
+  // The confirmation steps have entries of their own.
+  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - queued; attempt++) begin
     reg_write(REG_ERROR, 32'h0);
     submit(command_word(CMD_CLEAR_LOG), error, cycles);
     if (!error) accepted++;
@@ -1998,10 +2013,10 @@ task automatic test_meet_power_on_command();
   end
   autostart = 1'b0;
   note($sformatf("%0d commands accepted beside %0d power-on steps", accepted, steps));
-  check(accepted == STATUS_DEPTH - steps, $sformatf(
+  check(accepted == STATUS_DEPTH - queued, $sformatf(
         "%0d commands accepted during the power-on sequence, expected %0d",
         accepted,
-        STATUS_DEPTH - steps
+        STATUS_DEPTH - queued
         ));
   reg_write(REG_ERROR, 32'h0);
   submit(command_word(CMD_CLEAR_LOG), error, cycles);
@@ -2019,9 +2034,11 @@ task automatic test_meet_power_on_command();
   for (int index = 0; index < steps + accepted; index++) begin
     pop_completion(entry);
     if (index < steps) begin
+      // Nothing is unconfirmed, so the confirmation steps are left out
       check(
           entry.valid && entry.number == index && entry.source == SRC_AUTO &&
-                entry.opcode == opcodes[index] && entry.status == ST_OK,
+                entry.opcode == opcodes[index] &&
+                entry.status == (index < queued ? ST_OK : ST_SKIPPED),
           $sformatf(
           "record %0d: valid %0b seq %0d source %0d opcode %0d %s",
           index,

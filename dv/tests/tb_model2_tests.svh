@@ -533,16 +533,54 @@ function automatic void confirm_located(input int memory, input int address, ref
   end
 endfunction
 
-// Power-on sequence with faults in a serial memory, then the confirmation run from software.
-// With one stuck cell the located spare covers it and the memory passes. With two stuck-at-1
-// bits in one word of three rows, only the lower bit is located, the analysis takes its
-// column, and the confirmation run still fails.
-task automatic test_poweron_confirm(input bit two_faults);
-  completion_t entry;
+// Records, flags and verdicts of the power-on run, while its merged apply runs
+task automatic power_on_run_check();
   logic [31:0] verdicts[8];
   logic [31:0] value;
-  longint unsigned limit;
-  cmd_opcode_e steps[4] = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  int memory;
+  memory = confirm_memory();
+  model_drain_stream(20000 + 8 * int'(model_ref.observations));
+  model_records = sink.records;
+  reg_read(REG_DROP_COUNT, value);
+  model_dropped = 64'(value);
+  for (int m = 0; m < NUM_MEM; m++) model_verdicts[m] = int'(mem_verdict[m]);
+  read_verdicts(verdicts);
+  for (int m = 0; m < NUM_MEM; m++) begin
+    check(int'(verdict_of(verdicts, m)) == model_verdicts[m], $sformatf(
+          "memory %0d: VERDICT %0d differs from mem_verdict %0d",
+          m,
+          verdict_of(
+              verdicts, m
+          ),
+          model_verdicts[m]
+          ));
+  end
+  model_check("power-on run");
+  check(model_dropped == 0, $sformatf("power-on run: %0d observations dropped", model_dropped));
+  check(model_verdicts[memory] == int'(tb_model_pkg::VERDICT_UNCONFIRMED), $sformatf(
+        "memory %0d: verdict %0d after the power-on run, the test expects 6",
+        memory,
+        model_verdicts[memory]
+        ));
+endtask
+
+// Power-on sequence with faults in a serial memory, confirmed by the rounds of the sequence,
+// then a run from software. With one stuck cell the located spare covers it, and round 1
+// passes. With two stuck-at-1 bits in one word of three rows, only the lower bit is located
+// in the power-on run, round 1 locates the upper bit, and round 2 passes.
+task automatic test_poweron_confirm(input bit two_faults);
+  completion_t entry;
+  cmd_opcode_e steps[8] = '{
+      CMD_FUSE_LOAD,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY
+  };
+  logic [7:0] statuses[8];
   int memories[$];
   repair_t repairs[$];
   int memory;
@@ -610,18 +648,19 @@ task automatic test_poweron_confirm(input bit two_faults);
   @(posedge clk);
   wait_core_ready();
   reg_write(REG_CTRL, 32'h1);
-  limit = cycle + 3000000;
-  while (!done && cycle < limit) wait_cycles(1000);
-  autostart = 1'b0;
-  check(done, "power-on sequence did not finish");
-  note("power-on sequence done");
 
-  // Check the four step records, in sequence order
-  for (int index = 0; index < 4; index++) begin
-    pop_completion(entry);
+  // Take the step records as they come. The power-on run is checked while the merged apply
+  // runs, before a confirmation run replaces its flags and verdicts.
+  foreach (statuses[index]) statuses[index] = ST_OK;
+  if (!two_faults) begin
+    statuses[6] = ST_SKIPPED;
+    statuses[7] = ST_SKIPPED;
+  end
+  for (int index = 0; index < 8; index++) begin
+    wait_completion(3000000, entry);
     check(
         entry.valid && entry.source == SRC_AUTO && entry.opcode == steps[index] &&
-              entry.status == ST_OK && entry.number == index,
+              entry.status == statuses[index] && entry.number == index,
         $sformatf(
         "power-on step %0d: valid %0b seq %0d source %0d opcode %0d %s",
         index,
@@ -633,29 +672,24 @@ task automatic test_poweron_confirm(input bit two_faults);
             entry.status
         )
         ));
+    if (index == 2) power_on_run_check();
   end
+  autostart = 1'b0;
+  check(done, "power-on sequence did not finish");
+  note("power-on sequence done");
   pop_completion(entry);
-  check(!entry.valid, "a fifth completion record after the power-on sequence");
-
-  // Check the records, flags and verdicts of the power-on run
-  model_drain_stream(20000 + 8 * int'(model_ref.observations));
-  model_records = sink.records;
-  reg_read(REG_DROP_COUNT, value);
-  model_dropped = 64'(value);
-  for (int m = 0; m < NUM_MEM; m++) model_verdicts[m] = int'(mem_verdict[m]);
-  read_verdicts(verdicts);
+  check(!entry.valid, "a ninth completion record after the power-on sequence");
+  check(mem_verdict[memory] == VERDICT_REPAIRABLE, $sformatf(
+        "memory %0d: verdict %0d after the confirmation rounds", memory, mem_verdict[memory]));
   for (int m = 0; m < NUM_MEM; m++) begin
-    check(int'(verdict_of(verdicts, m)) == model_verdicts[m], $sformatf(
-          "memory %0d: VERDICT %0d differs from mem_verdict %0d",
+    if (m == memory) continue;
+    check(mem_verdict[m] == model_verdicts[m], $sformatf(
+          "memory %0d: verdict %0d at done, %0d after the power-on run",
           m,
-          verdict_of(
-              verdicts, m
-          ),
+          mem_verdict[m],
           model_verdicts[m]
           ));
   end
-  model_check("power-on run");
-  check(model_dropped == 0, $sformatf("power-on run: %0d observations dropped", model_dropped));
 
   // The merged apply must put a spare on the located cells
   foreach (rows[i]) begin
@@ -688,41 +722,16 @@ task automatic test_poweron_confirm(input bit two_faults);
           "fault-free memory %0d has a spare enabled after the power-on sequence", m));
   end
 
-  // Confirm from software: run the group again over the applied repair
-  note($sformatf("confirmation run of group %0d", group));
+  // A following run from software passes over the applied repair
+  note($sformatf("run of group %0d after the power-on sequence", group));
   model_run(group_bit(group), tb_model_pkg::PROGRAM_DIAG_RS, 0, 1'b1, READOUT_STREAM);
-  model_check("confirmation run");
-  if (two_faults) begin
-    check(model_ref.failed[memory], $sformatf(
-          "memory %0d: the model passes the confirmation run, the test expects a failure", memory));
-    check(mem_fail[memory], $sformatf("memory %0d passed the confirmation run", memory));
-  end else begin
-    check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS, $sformatf(
-          "memory %0d: model verdict %0d in the confirmation run, the test expects pass",
-          memory,
-          model_ref.verdict[memory]
-          ));
-    check(!mem_fail[memory], $sformatf("memory %0d failed the confirmation run", memory));
-  end
-  note($sformatf(
-       "confirmation run: memory %0d verdict %0d, model %0d",
-       memory,
-       model_verdicts[memory],
-       model_ref.verdict[memory]
-       ));
-
-  // Repeat the procedure once more after a failed confirmation
-  if (two_faults) begin
-    model_command(32'(CMD_REPAIR_APPLY) | 32'h10, "REPAIR_APPLY merge");
-    model_run(group_bit(group), tb_model_pkg::PROGRAM_DIAG_RS, 0, 1'b1, READOUT_STREAM);
-    model_check("second confirmation run");
-    note($sformatf(
-         "second confirmation run: memory %0d verdict %0d, model %0d",
-         memory,
-         model_verdicts[memory],
-         model_ref.verdict[memory]
-         ));
-  end
+  model_check("run after the power-on sequence");
+  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS, $sformatf(
+        "memory %0d: model verdict %0d in the run after the sequence, the test expects pass",
+        memory,
+        model_ref.verdict[memory]
+        ));
+  check(!mem_fail[memory], $sformatf("memory %0d failed the run after the sequence", memory));
   tb_fault_pkg::fault_clear();
 endtask
 
