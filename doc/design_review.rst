@@ -250,3 +250,81 @@ cells in a behavioural memory, and worked the cases below through the rule.
      - Stated: every read loads the copy, a write keeps the written word, rules are per
        lane, W is the lane's width, and each serial access is one array access.
      - ``serial_stuck_sweep``, ``serial_same_direction``
+
+Review of the power-on confirmation
+-----------------------------------
+
+The confirmation rounds of the power-on sequence were specified before their RTL and read
+by a reviewer who had no part in them, who worked the cases below through the
+specification. The last two rows come from writing the reference model and the tests from
+the same text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A serial memory with five intermittent cells is unrepairable in the power-on run and
+       passes the confirmation run of its group, which reruns for a stuck cell in another
+       memory. It read repairable with its cells uncovered.
+     - high
+     - A memory that passes a confirmation run reads repairable only after repairable or
+       repairable unconfirmed, and keeps unrepairable after unrepairable.
+     - ``poweron_unrepairable_stays``, ``poweron_smoke``
+   * - P2
+     - An abort in the fuse load, in a merged apply or before a confirmation run matched
+       several rows of the table of verdicts at ``done``, which gave different verdicts.
+     - medium
+     - The verdicts at ``done`` follow the first matching rule of an ordered list, a flushed
+       run leaves memories not tested, and a memory still unconfirmed names the apply after
+       its last run.
+     - ``poweron_abort_early``, ``poweron_abort_confirm``, ``poweron_abort_decide``
+   * - P3
+     - A confirmation run stopped by the watchdog on a full log posts up to
+       ``HOLD_TIMEOUT`` and its drain after the watchdog, while the bound said each run ends
+       by the watchdog.
+     - low
+     - The bound names the stop by the watchdog and the drain and analysis of a stopped run,
+       and sums the fuse load, the applies, the runs and the step gaps. No closed figure is
+       given for the drain of a stopped run.
+     - ``poweron_bound``
+   * - P4
+     - Between the merged apply and a confirmation step nothing was queued, so ``busy``
+       and an abort in that gap were not defined.
+     - low
+     - The confirmation steps count as queued from the start of the sequence, so ``busy``
+       stays high to the last record and an abort flushes them.
+     - ``poweron_serial_stuck``, ``poweron_abort_decide``
+   * - P5
+     - Without rl_bira the text said one command could be accepted during the sequence,
+       where the three steps leave room for two.
+     - low
+     - The sentence is limited to the build with rl_bira, and the build without it accepts
+       two.
+     - ``poweron_no_bira``
+   * - P6
+     - A transition fault that the serial rule locates at the good bit after it fails again
+       in each round on the spare put there, so the rounds flag good spares and the memory
+       can end unrepairable.
+     - medium
+     - Kept, stated in the specification and listed as a known issue.
+     - ``poweron_mislocated_flags``
+   * - P7
+     - Two stuck bits at one address can be covered by a spare row or a spare column, and
+       the choice decides whether round 1 already passes, so the records and rounds were not
+       determined.
+     - medium
+     - The choice among covers is stated as free, with its effect on the rounds. The tests
+       place faults so that the cover is forced or does not change the outcome.
+     - ``poweron_two_bits``, ``poweron_serial_stuck``
+   * - P8
+     - The apply time was given as about 2 x NUM_MEM x 56 + NUM_MEM + 10 cycles, which a
+       bound test cannot check.
+     - low
+     - The figure is an upper bound from the start of an apply to its record.
+     - ``poweron_bound``, ``poweron_smoke``

@@ -27,6 +27,17 @@ Design
        software leaves unconfirmed, still needs its group run again after the merged apply.
        ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
        two faulty bits in one word.
+   * - Confirmation rounds can flag good spares
+     - A fault that the serial location rule places at a good bit (for example a transition
+       fault whose own target value is the value it cannot leave, located at the first
+       corrupted bit after it) fails again in the next power-on confirmation round, on the
+       line of the spare that the analysis put on the good bit. That spare is flagged
+       defective and its line moves to another spare, so two rounds can flag both spare
+       columns and end the memory unrepairable where one spare column on the faulty bit
+       would repair it. The flags go into the merged image and keep those good spares off
+       at the next power-on. The rounds are kept as specified because their only other
+       source of information is the same mislocation. ``poweron_mislocated_flags`` checks
+       the flags and spares of this case against the model.
    * - Size of the block
      - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
