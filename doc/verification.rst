@@ -526,7 +526,8 @@ Proofs and depths
        within 3 cycles of their stop or start.
      - A running command ends within the watchdog plus the drain plus one cycle, aborted
        or not. While commands are outstanding one completes at least every 8 cycles.
-       Every accepted command posts exactly one completion record, in order, and the
+       Every accepted command and power-on step posts exactly one completion record, in
+       order (the confirmation steps, which wait outside the queue, included), and the
        status FIFO never overflows.
      - smtbmc k-induction of depth 12, unbounded
    * - ``rl_reject`` ``prove``
