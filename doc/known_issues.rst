@@ -14,18 +14,30 @@ Design
 
    * - Issue
      - Reason
-   * - Serial memories need a confirmation run
+   * - Serial repairs are confirmed by a rerun
      - The serial location rule locates one faulty cell per word (see Fault location in the
        specification). Two faulty bits in one word, intra-word coupling faults and
        intermittent cells can leave failures that the analysis does not see, or locate a
        good bit. A memory with any suspect read therefore gets the verdict repairable
        unconfirmed (6), and almost every failing serial memory gets it, because the later
-       positions of a locating pass are suspect. The repair is confirmed only by applying it
-       and running the memory again. The power-on sequence does not run that confirmation
-       itself, so after power-on you must run the groups of memories with verdict 6 again
-       (the merged repair is already applied). ``poweron_confirm`` and
-       ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
-       word, where the confirmation run fails as the model predicts.
+       positions of a locating pass are suspect. The power-on sequence confirms such
+       repairs itself in two rounds of a rerun and a merged apply (see Power-on sequence in
+       the specification), so a single stuck cell and two faulty bits in one word end
+       repairable at ``done``. A memory that needs a third round, or that a run started by
+       software leaves unconfirmed, still needs its group run again after the merged apply.
+       ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
+       two faulty bits in one word.
+   * - Confirmation rounds can flag good spares
+     - A fault that the serial location rule places at a good bit (for example a transition
+       fault whose own target value is the value it cannot leave, located at the first
+       corrupted bit after it) fails again in the next power-on confirmation round, on the
+       line of the spare that the analysis put on the good bit. That spare is flagged
+       defective and its line moves to another spare, so two rounds can flag both spare
+       columns and end the memory unrepairable where one spare column on the faulty bit
+       would repair it. The flags go into the merged image and keep those good spares off
+       at the next power-on. The rounds are kept as specified because their only other
+       source of information is the same mislocation. ``poweron_mislocated_flags`` checks
+       the flags and spares of this case against the model.
    * - Size of the block
      - At full size the block synthesized to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.

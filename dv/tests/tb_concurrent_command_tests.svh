@@ -199,20 +199,27 @@ task automatic test_meet_power_on_command();
   bit error;
   int unsigned cycles;
   int steps;
+  int queued;
   int accepted = 0;
   int memories[$];
   repair_t repairs[$];
   completion_t entry;
   cmd_opcode_e opcodes[$];
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
+  queued  = BUILD_HAS_BIRA ? 4 : 3;
+  steps   = BUILD_HAS_BIRA ? 4 + CONFIRM_STEPS : 3;
   opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  for (int round = 0; round < POWER_ON_ROUNDS; round++) begin
+    opcodes.push_back(CMD_RUN);
+    opcodes.push_back(CMD_REPAIR_APPLY);
+  end
   fuse_program(memories, repairs);
   autostart = 1'b1;
   core_reset(4);
 
   // Write commands from the first access on. Until the first step leaves the queue they may
   // meet a full queue. The free entries are then taken, and the next command is rejected.
-  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - steps; attempt++) begin
+  // The confirmation steps have entries of their own.
+  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - queued; attempt++) begin
     reg_write(REG_ERROR, 32'h0);
     submit(command_word(CMD_CLEAR_LOG), error, cycles);
     if (!error) accepted++;
@@ -222,10 +229,10 @@ task automatic test_meet_power_on_command();
   end
   autostart = 1'b0;
   note($sformatf("%0d commands accepted beside %0d power-on steps", accepted, steps));
-  check(accepted == STATUS_DEPTH - steps, $sformatf(
+  check(accepted == STATUS_DEPTH - queued, $sformatf(
         "%0d commands accepted during the power-on sequence, expected %0d",
         accepted,
-        STATUS_DEPTH - steps
+        STATUS_DEPTH - queued
         ));
   reg_write(REG_ERROR, 32'h0);
   submit(command_word(CMD_CLEAR_LOG), error, cycles);
@@ -243,9 +250,11 @@ task automatic test_meet_power_on_command();
   for (int index = 0; index < steps + accepted; index++) begin
     pop_completion(entry);
     if (index < steps) begin
+      // Nothing is unconfirmed, so the confirmation steps are left out
       check(
           entry.valid && entry.number == index && entry.source == SRC_AUTO &&
-                entry.opcode == opcodes[index] && entry.status == ST_OK,
+                entry.opcode == opcodes[index] &&
+                entry.status == (index < queued ? ST_OK : ST_SKIPPED),
           $sformatf(
           "record %0d: valid %0b seq %0d source %0d opcode %0d %s",
           index,

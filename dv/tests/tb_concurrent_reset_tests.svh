@@ -75,7 +75,7 @@ task automatic test_meet_abort_power_on();
   int memory;
   int steps;
   int aborted_at;
-  int hits[5];
+  int hits[4+CONFIRM_STEPS+1];
   int delays[$];
   int unsigned chain_starts;
   cmd_opcode_e opcodes[$];
@@ -83,8 +83,12 @@ task automatic test_meet_abort_power_on();
   repair = meet_repair_word(memory, 0);
   blank  = '0;
   fuse_program('{memory}, '{repair});
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
+  steps   = BUILD_HAS_BIRA ? 4 + CONFIRM_STEPS : 3;
   opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  for (int round = 0; round < POWER_ON_ROUNDS; round++) begin
+    opcodes.push_back(CMD_RUN);
+    opcodes.push_back(CMD_REPAIR_APPLY);
+  end
   foreach (hits[index]) hits[index] = 0;
 
   // Abort delays from the end of the core reset, finer near the start
@@ -178,6 +182,10 @@ task automatic test_meet_abort_power_on();
     while (!done && cycle < limit) wait_cycles(200);
     check(done, $sformatf("%s: done never rose", what));
     expect_completion(5000, 3, CMD_REPAIR_APPLY, SRC_AUTO, ST_ABORTED, what);
+    for (int index = 4; index < steps; index++) begin
+      expect_completion(5000, index, opcodes[index], SRC_AUTO, ST_ABORTED, $sformatf(
+                        "%s, confirmation step %0d", what, index));
+    end
     reg_read(REG_STATUS, value);
     check(value[8] && !value[9] && value[3:0] == 4'h0, $sformatf("%s: STATUS 0x%08h", what, value));
     meet_repair_is(memory, repair, same_new);
