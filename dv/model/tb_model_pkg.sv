@@ -51,6 +51,132 @@ package tb_model_pkg;
   localparam int SHIFT_NONE = -1;
   localparam int SUSPECT_UNLOCATED_BIT = 255;
 
+  // Completion records of the power-on sequence
+  localparam int OPCODE_RUN = 1;
+  localparam int OPCODE_FUSE_LOAD = 2;
+  localparam int OPCODE_REPAIR_APPLY = 3;
+  localparam int SOURCE_POWER_ON = 2;
+
+  localparam int STATUS_OK = 'h00;
+  localparam int STATUS_ABORTED = 'h01;
+  localparam int STATUS_TIMEOUT = 'h02;
+  localparam int STATUS_SKIPPED = 'h03;
+  localparam int STATUS_FUSE_CRC = 'h10;
+  localparam int STATUS_FUSE_HEADER = 'h11;
+  localparam int STATUS_FUSE_RANGE = 'h12;
+  localparam int STATUS_NO_FUSE_IMAGE = 'h15;
+  localparam int STATUS_BAD_GROUP = 'h22;
+  localparam int STATUS_OVER_BUDGET = 'h24;
+  localparam int STATUS_MIXED_GROUP = 'h25;
+  localparam int STATUS_NO_FEATURE = 'h26;
+
+  localparam int POWER_ON_ROUNDS = 2;
+  localparam int POWER_ON_RUNS = 1 + POWER_ON_ROUNDS;
+  localparam int POWER_ON_APPLIES = 2 + POWER_ON_ROUNDS;
+  localparam int FUSE_MAGIC = 'hF05E;
+
+  // Spares of one memory: two rows and two physical columns, each with an enable
+  typedef struct {
+    bit row_en[2];
+    int row[2];
+    bit column_en[2];
+    int column[2];
+  } spare_word_t;
+
+  // One step of the power-on sequence. run is the index of its run for a run step that runs,
+  // apply the index of its apply for an apply step that runs, -1 otherwise.
+  typedef struct {
+    int number;
+    int opcode;
+    bit merge;
+    int status;
+    int run;
+    int apply;
+  } power_step_t;
+
+  function automatic spare_word_t empty_spares();
+    spare_word_t word;
+    for (int s = 0; s < 2; s++) begin
+      word.row_en[s] = 1'b0;
+      word.row[s] = 0;
+      word.column_en[s] = 1'b0;
+      word.column[s] = 0;
+    end
+    return word;
+  endfunction
+
+  // Repair word as REPAIR_LO and REPAIR_HI show it
+  function automatic logic [55:0] spare_word_pack(spare_word_t word);
+    logic [55:0] packed_word;
+    packed_word = '0;
+    packed_word[13:0] = 14'(word.row_en[0] ? word.row[0] : 0);
+    packed_word[14] = word.row_en[0];
+    packed_word[28:15] = 14'(word.row_en[1] ? word.row[1] : 0);
+    packed_word[29] = word.row_en[1];
+    packed_word[41:30] = 12'(word.column_en[0] ? word.column[0] : 0);
+    packed_word[42] = word.column_en[0];
+    packed_word[54:43] = 12'(word.column_en[1] ? word.column[1] : 0);
+    packed_word[55] = word.column_en[1];
+    return packed_word;
+  endfunction
+
+  function automatic spare_word_t spare_word_unpack(logic [55:0] packed_word);
+    spare_word_t word;
+    word.row[0] = int'(packed_word[13:0]);
+    word.row_en[0] = packed_word[14];
+    word.row[1] = int'(packed_word[28:15]);
+    word.row_en[1] = packed_word[29];
+    word.column[0] = int'(packed_word[41:30]);
+    word.column_en[0] = packed_word[42];
+    word.column[1] = int'(packed_word[54:43]);
+    word.column_en[1] = packed_word[55];
+    return word;
+  endfunction
+
+  // Enabled lines of one kind, whatever spare carries them
+  function automatic bit carries(spare_word_t word, bit column, int line);
+    for (int s = 0; s < 2; s++) begin
+      if (!column && word.row_en[s] && word.row[s] == line) return 1'b1;
+      if (column && word.column_en[s] && word.column[s] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit same_lines(spare_word_t a, spare_word_t b);
+    for (int s = 0; s < 2; s++) begin
+      if (a.row_en[s] && !carries(b, 1'b0, a.row[s])) return 1'b0;
+      if (b.row_en[s] && !carries(a, 1'b0, b.row[s])) return 1'b0;
+      if (a.column_en[s] && !carries(b, 1'b1, a.column[s])) return 1'b0;
+      if (b.column_en[s] && !carries(a, 1'b1, b.column[s])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string spare_text(spare_word_t word);
+    string text;
+    text = "";
+    for (int s = 0; s < 2; s++) begin
+      if (word.row_en[s]) text = {text, $sformatf(" row%0d=%0d", s, word.row[s])};
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (word.column_en[s]) text = {text, $sformatf(" col%0d=%0d", s, word.column[s])};
+    end
+    return text == "" ? " none" : text;
+  endfunction
+
+  // CRC-32 of the fuse image, each word least significant byte first
+  function automatic logic [31:0] fuse_crc(logic [31:0] words[$], int count);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 4; b++) begin
+        crc ^= {24'h0, words[i][8*b+:8]};
+        for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
   // One serial read: its kind, its target, the two shift ends and the pass kind
   typedef struct {
     int mode;
@@ -331,14 +457,51 @@ package tb_model_pkg;
     return 1'b0;
   endfunction
 
+  // Good active spares that no failure flagged keep their lines
+  function automatic spare_word_t keep_spares(bit row_en[2], int spare_row[2], bit column_en[2],
+                                              int spare_column[2], bit flag[4]);
+    spare_word_t word;
+    word = empty_spares();
+    for (int s = 0; s < 2; s++) begin
+      if (row_en[s] && !flag[s]) begin
+        word.row_en[s] = 1'b1;
+        word.row[s] = spare_row[s];
+      end
+      if (column_en[s] && !flag[2+s]) begin
+        word.column_en[s] = 1'b1;
+        word.column[s] = spare_column[s];
+      end
+    end
+    return word;
+  endfunction
+
+  // Put a line on the lowest spare of its kind that is free and not flagged. The search has
+  // found room for it, and the design may pick another cover of the same cells.
+  function automatic void place_spare(inout spare_word_t word, input bit column, input int line,
+                                      input bit flag[4]);
+    if (carries(word, column, line)) return;
+    for (int s = 0; s < 2; s++) begin
+      if (!column && !word.row_en[s] && !flag[s]) begin
+        word.row_en[s] = 1'b1;
+        word.row[s] = line;
+        return;
+      end
+      if (column && !word.column_en[s] && !flag[2+s]) begin
+        word.column_en[s] = 1'b1;
+        word.column[s] = line;
+        return;
+      end
+    end
+  endfunction
+
   // Spare analysis with defective flags, flag order row 0, row 1, column 0, column 1. A
   // flagged active spare gives up its line at the start of the run, and a failure on the line
   // of a good active spare flags it and moves its line. cell_read groups the cells of one
   // read, because a read with three or more failing bits never flags a spare column.
-  function automatic bit analyse_spares(int cell_row[$], int cell_column[$],
-                                        longint unsigned cell_read[$], bit row_en[2],
-                                        int spare_row[2], bit column_en[2], int spare_column[2],
-                                        bit flag_in[4], output bit flag_out[4]);
+  function automatic bit analyse_spares(
+      int cell_row[$], int cell_column[$], longint unsigned cell_read[$], bit row_en[2],
+      int spare_row[2], bit column_en[2], int spare_column[2], bit flag_in[4],
+      output bit flag_out[4], output spare_word_t allocation);
     int moved_rows[$];
     int moved_columns[$];
     int left_row[$];
@@ -349,7 +512,8 @@ package tb_model_pkg;
     int columns_free;
     int count;
 
-    flag_out = flag_in;
+    flag_out   = flag_in;
+    allocation = empty_spares();
 
     // Lines of flagged active spares that no good active spare serves
     for (int s = 0; s < 2; s++) begin
@@ -417,6 +581,7 @@ package tb_model_pkg;
     end
     rows_free -= moved_rows.size();
     columns_free -= moved_columns.size();
+    allocation = keep_spares(row_en, spare_row, column_en, spare_column, flag_out);
     if (rows_free < 0 || columns_free < 0) return 1'b0;
 
     // The search has no eight-cell store limit and needs none. The analysis takes a spare row
@@ -445,7 +610,14 @@ package tb_model_pkg;
           if (row_covered) continue;
           if (!holds(columns, left_column[i])) columns.push_back(left_column[i]);
         end
-        if (columns.size() <= columns_free) return 1'b1;
+        if (columns.size() <= columns_free) begin
+          foreach (moved_rows[i]) place_spare(allocation, 1'b0, moved_rows[i], flag_out);
+          if (first >= 0) place_spare(allocation, 1'b0, candidate_rows[first], flag_out);
+          if (second >= 0) place_spare(allocation, 1'b0, candidate_rows[second], flag_out);
+          foreach (moved_columns[i]) place_spare(allocation, 1'b1, moved_columns[i], flag_out);
+          foreach (columns[i]) place_spare(allocation, 1'b1, columns[i], flag_out);
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -525,6 +697,29 @@ package tb_model_pkg;
 
     // Defective-spare flags, kept until core reset
     bit spare_defect[MODEL_MEM_MAX][4];
+
+    // Repairs: the words active in the collars, the loaded fuse image, and the allocation
+    // of each memory whose analysis finished in the last run that included it
+    bit has_serial;
+    spare_word_t active[MODEL_MEM_MAX];
+    bit fuse_valid;
+    bit fuse_named[MODEL_MEM_MAX];
+    spare_word_t fuse_word[MODEL_MEM_MAX];
+    bit analysed[MODEL_MEM_MAX];
+    spare_word_t allocation[MODEL_MEM_MAX];
+    int located_row[MODEL_MEM_MAX][$];
+    int located_column[MODEL_MEM_MAX][$];
+
+    // Power-on prediction: steps, and the groups, records and results of each run
+    power_step_t power_steps[$];
+    int power_runs;
+    int power_applies;
+    int run_mask[POWER_ON_RUNS];
+    int unsigned run_expected[POWER_ON_RUNS][longint unsigned];
+    longint unsigned run_observations[POWER_ON_RUNS];
+    int run_verdict[POWER_ON_RUNS][MODEL_MEM_MAX];
+    bit run_failed[POWER_ON_RUNS][MODEL_MEM_MAX];
+    spare_word_t applied[POWER_ON_APPLIES][MODEL_MEM_MAX];
     longint unsigned memory_observations[MODEL_MEM_MAX];
 
     // Collar copy of the last word of each serial memory
@@ -541,6 +736,10 @@ package tb_model_pkg;
     function new(int memories);
       num_mem = memories;
       has_bira = 1'b1;
+      has_serial = 1'b1;
+      fuse_valid = 1'b0;
+      power_runs = 0;
+      power_applies = 0;
       pause_cycles = 16;
       budget = 1023;
       for (int m = 0; m < MODEL_MEM_MAX; m++) begin
@@ -557,6 +756,11 @@ package tb_model_pkg;
         suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
         spare_defect[m] = '{0, 0, 0, 0};
+        active[m] = empty_spares();
+        fuse_named[m] = 1'b0;
+        fuse_word[m] = empty_spares();
+        analysed[m] = 1'b0;
+        allocation[m] = empty_spares();
       end
     endfunction
 
@@ -579,7 +783,9 @@ package tb_model_pkg;
         failed[m] = 1'b0;
         suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
+        analysed[m] = 1'b0;
       end
+      fuse_valid = 1'b0;
     endfunction
 
     // Core reset clears the defective-spare flags, soft reset keeps them
@@ -588,8 +794,12 @@ package tb_model_pkg;
     endfunction
 
     function logic [3:0] defect_flags(int memory);
-      return {spare_defect[memory][3], spare_defect[memory][2], spare_defect[memory][1],
-              spare_defect[memory][0]};
+      return {
+        spare_defect[memory][3],
+        spare_defect[memory][2],
+        spare_defect[memory][1],
+        spare_defect[memory][0]
+      };
     endfunction
 
     // Flags loaded from a fuse image are added to those already set
@@ -1027,6 +1237,17 @@ package tb_model_pkg;
     // Predict a run from the current SRAM arrays. Each memory runs on a copy, so the
     // SRAMs are left for the design.
     function void predict(int group_mask, int program_select, int retest);
+      tb_mem_state states[MODEL_MEM_MAX];
+      for (int m = 0; m < MODEL_MEM_MAX; m++) states[m] = null;
+      predict_on(states, group_mask, program_select, retest, 1'b0);
+    endfunction
+
+    // Predict a run on the given copies of the arrays, or on fresh copies of the SRAMs where
+    // none is given. The copies keep what the run wrote, so a later run can follow on them.
+    // In a confirmation run of the power-on sequence a memory that passes after failing
+    // before reads repairable.
+    function void predict_on(ref tb_mem_state states[MODEL_MEM_MAX], input int group_mask,
+                             input int program_select, input int retest, input bit confirmation);
       expected.delete();
       observations = 0;
       select_program(program_select);
@@ -1039,6 +1260,9 @@ package tb_model_pkg;
       end
       for (int m = 0; m < num_mem; m++) begin
         tb_mem_state state;
+        int previous_verdict;
+        bit flags[4];
+        bit covered;
         cell_row[m].delete();
         cell_column[m].delete();
         cell_read[m].delete();
@@ -1048,39 +1272,358 @@ package tb_model_pkg;
         order_count[m].delete();
         order_read[m].delete();
         if (!(lane_enable[m] && group_mask[lane_group[m]])) continue;
+        previous_verdict = verdict[m];
         tested[m] = 1'b1;
         failed[m] = 1'b0;
         suspect_read[m] = 1'b0;
+        if (states[m] == null) begin
+          if (sram_state[m] != null) begin
+            sram_state[m].refresh_faults();
+            states[m] = sram_state[m].clone();
+          end else begin
+            states[m] = new(m, depth[m], width[m], mux_log2[m]);
+          end
+        end
+        state = states[m];
+        state.refresh_faults();
+        run_memory(m, state, retest, state.now);
+        if (!has_bira) begin
+          verdict[m] = failed[m] ? VERDICT_FAIL : VERDICT_PASS;
+          continue;
+        end
+
+        // Analysis from the spares active in the collar
+        covered = analyse_spares(
+            cell_row[m],
+            cell_column[m],
+            cell_read[m],
+            state.spare_row_en,
+            state.spare_row,
+            state.spare_col_en,
+            state.spare_col,
+            spare_defect[m],
+            flags,
+            allocation[m]
+        );
+        analysed[m] = 1'b1;
+        located_row[m] = cell_row[m];
+        located_column[m] = cell_column[m];
+        if (!failed[m]) begin
+          if (confirmation && previous_verdict inside {VERDICT_REPAIRABLE, VERDICT_UNREPAIRABLE,
+                                             VERDICT_UNCONFIRMED}) begin
+            verdict[m] = VERDICT_REPAIRABLE;
+          end else begin
+            verdict[m] = VERDICT_PASS;
+          end
+          continue;
+        end
+        if (covered) verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
+        else verdict[m] = VERDICT_UNREPAIRABLE;
+        spare_defect[m] = flags;
+      end
+    endfunction
+
+    // Fuse load: header, CRC and range checks in the order of the specification. A good image
+    // names its memories, and its defective flags are added to those already set.
+    function int load_fuse(logic [31:0] words[$]);
+      int version;
+      int count;
+      int per_entry;
+      int status;
+      spare_word_t loaded[MODEL_MEM_MAX];
+      bit named[MODEL_MEM_MAX];
+      logic [3:0] flags[MODEL_MEM_MAX];
+      fuse_valid = 1'b0;
+      for (int m = 0; m < MODEL_MEM_MAX; m++) begin
+        fuse_named[m] = 1'b0;
+        fuse_word[m] = empty_spares();
+        named[m] = 1'b0;
+        loaded[m] = empty_spares();
+        flags[m] = '0;
+      end
+      if (words.size() == 0) return STATUS_FUSE_HEADER;
+      version = int'(words[0][15:8]);
+      count   = int'(words[0][7:0]);
+      if (int'(words[0][31:16]) != FUSE_MAGIC || !(version inside {1, 2}) || count > num_mem) begin
+        return STATUS_FUSE_HEADER;
+      end
+      per_entry = version == 2 ? 3 : 2;
+      while (words.size() < 2 + per_entry * count) words.push_back('0);
+      status = STATUS_OK;
+      for (int j = 0; j < count; j++) begin
+        logic [31:0] word_a;
+        logic [31:0] word_b;
+        logic [3:0] entry_flags;
+        int memory;
+        spare_word_t entry;
+        word_a = words[1+per_entry*j];
+        word_b = words[2+per_entry*j];
+        entry_flags = version == 2 ? words[3+per_entry*j][3:0] : 4'h0;
+        memory = int'(word_b[31:26]);
+        entry.row_en[0] = word_a[14];
+        entry.row[0] = word_a[14] ? int'(word_a[13:0]) : 0;
+        entry.row_en[1] = word_a[29];
+        entry.row[1] = word_a[29] ? int'(word_a[28:15]) : 0;
+        entry.column_en[0] = word_b[12];
+        entry.column[0] = word_b[12] ? int'(word_b[11:0]) : 0;
+        entry.column_en[1] = word_b[25];
+        entry.column[1] = word_b[25] ? int'(word_b[24:13]) : 0;
+        if (memory >= num_mem) begin
+          status = STATUS_FUSE_RANGE;
+          continue;
+        end
+        for (int s = 0; s < 2; s++) begin
+          if (entry.row_en[s] && (entry.row[s] >= depth[memory] >> mux_log2[memory] ||
+                                  entry_flags[s])) begin
+            status = STATUS_FUSE_RANGE;
+          end
+          if (entry.column_en[s] && (entry.column[s] >= width[memory] << mux_log2[memory] ||
+                                     entry_flags[2+s])) begin
+            status = STATUS_FUSE_RANGE;
+          end
+        end
+        named[memory]  = 1'b1;
+        loaded[memory] = entry;
+        flags[memory]  = entry_flags;
+      end
+      if (fuse_crc(words, 1 + per_entry * count) != words[1+per_entry*count]) begin
+        return STATUS_FUSE_CRC;
+      end
+      if (status != STATUS_OK) return status;
+      fuse_valid = 1'b1;
+      for (int m = 0; m < num_mem; m++) begin
+        fuse_named[m] = named[m];
+        fuse_word[m]  = loaded[m];
+        load_defects(m, flags[m]);
+      end
+      return STATUS_OK;
+    endfunction
+
+    // Repair apply. Without merge the fuse image alone is applied. With merge a memory whose
+    // analysis finished gets its allocation, and any other memory keeps its active spares with
+    // the fuse spares in what is left. Every word is then settled against the flags.
+    function int apply_repairs(bit merge);
+      int status;
+      status = STATUS_OK;
+      if (!merge && !fuse_valid) status = STATUS_NO_FUSE_IMAGE;
+      for (int m = 0; m < num_mem; m++) begin
+        spare_word_t word;
+        if (!merge) begin
+          word = fuse_valid && fuse_named[m] ? fuse_word[m] : empty_spares();
+        end else if (analysed[m]) begin
+          word = allocation[m];
+        end else begin
+          word = active[m];
+          if (fuse_valid && fuse_named[m]) begin
+            for (int s = 0; s < 2; s++) begin
+              if (fuse_word[m].row_en[s])
+                place_spare(word, 1'b0, fuse_word[m].row[s], '{0, 0, 0, 0});
+              if (fuse_word[m].column_en[s]) begin
+                place_spare(word, 1'b1, fuse_word[m].column[s], '{0, 0, 0, 0});
+              end
+            end
+          end
+        end
+        settle_spares(spare_defect[m], word.row_en, word.row, word.column_en, word.column);
+        active[m] = word;
+      end
+      return status;
+    endfunction
+
+    // Validation of a run of the given groups with the reset lane registers
+    function int run_status(int group_mask);
+      if (group_mask == 0) return STATUS_BAD_GROUP;
+      for (int g = 0; g < MODEL_GROUPS; g++) begin
+        bit any_serial;
+        bit any_parallel;
+        if (!group_mask[g]) continue;
+        any_serial   = 1'b0;
+        any_parallel = 1'b0;
+        for (int m = 0; m < num_mem; m++) begin
+          if (!(lane_enable[m] && lane_group[m] == g)) continue;
+          if (serial[m]) any_serial = 1'b1;
+          else any_parallel = 1'b1;
+        end
+        if (!any_serial && !any_parallel) return STATUS_BAD_GROUP;
+        if (any_serial && any_parallel) return STATUS_MIXED_GROUP;
+      end
+      for (int g = 0; g < MODEL_GROUPS; g++) begin
+        if (group_mask[g] && group_serial(g) && !has_serial) return STATUS_NO_FEATURE;
+      end
+      for (int g = 0; g < MODEL_GROUPS; g++) begin
+        if (group_mask[g] && group_cost(g) > budget) return STATUS_OVER_BUDGET;
+      end
+      return STATUS_OK;
+    endfunction
+
+    function int enabled_groups();
+      int mask;
+      mask = 0;
+      for (int m = 0; m < num_mem; m++) if (lane_enable[m]) mask |= 1 << lane_group[m];
+      return mask;
+    endfunction
+
+    // Groups that hold an enabled lane whose memory reads repairable unconfirmed
+    function int unconfirmed_groups();
+      int mask;
+      mask = 0;
+      for (int m = 0; m < num_mem; m++) begin
+        if (lane_enable[m] && verdict[m] == VERDICT_UNCONFIRMED) mask |= 1 << lane_group[m];
+      end
+      return mask;
+    endfunction
+
+    function void add_step(int opcode, bit merge, int status, int run, int apply);
+      power_step_t step;
+      step.number = power_steps.size();
+      step.opcode = opcode;
+      step.merge = merge;
+      step.status = status;
+      step.run = run;
+      step.apply = apply;
+      power_steps.push_back(step);
+    endfunction
+
+    // One run of the sequence on the array copies, over the spares active now
+    function void power_on_run(ref tb_mem_state states[MODEL_MEM_MAX], input int run,
+                               input int group_mask);
+      for (int m = 0; m < num_mem; m++) begin
+        states[m].set_spares({active[m].row_en[1], active[m].row_en[0]}, active[m].row[0],
+                             active[m].row[1], {active[m].column_en[1], active[m].column_en[0]},
+                             active[m].column[0], active[m].column[1]);
+      end
+      predict_on(states, group_mask, PROGRAM_DIAG_RS, 0, run > 0);
+      run_mask[run] = group_mask;
+      run_expected[run] = expected;
+      run_observations[run] = observations;
+      for (int m = 0; m < num_mem; m++) begin
+        run_verdict[run][m] = verdict[m];
+        run_failed[run][m]  = group_mask[lane_group[m]] && lane_enable[m] && failed[m];
+      end
+    endfunction
+
+    function void power_on_apply(bit merge, int apply);
+      add_step(OPCODE_REPAIR_APPLY, merge, apply_repairs(merge), -1, apply);
+      for (int m = 0; m < num_mem; m++) applied[apply][m] = active[m];
+    endfunction
+
+    // Power-on sequence after a core reset with autostart high, from the SRAM arrays as they
+    // are now and the words of the fuse image. It leaves the steps with their records, the
+    // groups and the records of every run, the words of every apply, and the verdicts, flags
+    // and spares at done. expected then holds the records of all runs together.
+    function void predict_power_on(logic [31:0] fuse_words[$]);
+      tb_mem_state states[MODEL_MEM_MAX];
+      int unsigned all_expected[longint unsigned];
+      longint unsigned all_observations;
+      int status;
+      int mask;
+      int run;
+      int apply;
+
+      // Core reset
+      power_steps.delete();
+      reset_results();
+      clear_defects();
+      for (int m = 0; m < MODEL_MEM_MAX; m++) begin
+        active[m] = empty_spares();
+        allocation[m] = empty_spares();
+        analysed[m] = 1'b0;
+        located_row[m].delete();
+        located_column[m].delete();
+        states[m] = null;
+      end
+      for (int r = 0; r < POWER_ON_RUNS; r++) begin
+        run_mask[r] = 0;
+        run_expected[r].delete();
+        run_observations[r] = 0;
+      end
+      for (int m = 0; m < num_mem; m++) begin
         if (sram_state[m] != null) begin
           sram_state[m].refresh_faults();
-          state = sram_state[m].clone();
+          states[m] = sram_state[m].clone();
         end else begin
-          state = new(m, depth[m], width[m], mux_log2[m]);
-          state.refresh_faults();
-        end
-        run_memory(m, state, retest, state.now);
-        if (!failed[m]) verdict[m] = VERDICT_PASS;
-        else if (!has_bira) verdict[m] = VERDICT_FAIL;
-        else begin
-          bit flags[4];
-          if (analyse_spares(
-                  cell_row[m],
-                  cell_column[m],
-                  cell_read[m],
-                  state.spare_row_en,
-                  state.spare_row,
-                  state.spare_col_en,
-                  state.spare_col,
-                  spare_defect[m],
-                  flags
-              )) begin
-            verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
-          end else begin
-            verdict[m] = VERDICT_UNREPAIRABLE;
-          end
-          spare_defect[m] = flags;
+          states[m] = new(m, depth[m], width[m], mux_log2[m]);
         end
       end
+      all_observations = 0;
+      run = 0;
+      apply = 0;
+
+      // Fuse load and fuse apply
+      add_step(OPCODE_FUSE_LOAD, 1'b0, load_fuse(fuse_words), -1, -1);
+      power_on_apply(1'b0, apply++);
+
+      // First run of every group, then the merged apply
+      mask   = enabled_groups();
+      status = run_status(mask);
+      if (status == STATUS_OK) begin
+        power_on_run(states, run, mask);
+        add_step(OPCODE_RUN, 1'b0, STATUS_OK, run++, -1);
+      end else begin
+        add_step(OPCODE_RUN, 1'b0, status, -1, -1);
+      end
+      foreach (expected[key]) all_expected[key] = expected[key];
+      all_observations += observations;
+      if (has_bira) power_on_apply(1'b1, apply++);
+
+      // Confirmation rounds, each decided when the step before it has posted
+      for (int round = 0; round < POWER_ON_ROUNDS && has_bira; round++) begin
+        mask = unconfirmed_groups();
+        if (mask == 0) begin
+          add_step(OPCODE_RUN, 1'b0, STATUS_SKIPPED, -1, -1);
+          add_step(OPCODE_REPAIR_APPLY, 1'b1, STATUS_SKIPPED, -1, -1);
+          continue;
+        end
+        power_on_run(states, run, mask);
+        add_step(OPCODE_RUN, 1'b0, STATUS_OK, run++, -1);
+        foreach (expected[key]) begin
+          if (all_expected.exists(key)) all_expected[key] += expected[key];
+          else all_expected[key] = expected[key];
+        end
+        all_observations += observations;
+        power_on_apply(1'b1, apply++);
+      end
+      power_runs = run;
+      power_applies = apply;
+      expected = all_expected;
+      observations = all_observations;
+    endfunction
+
+    // Expected records of one run of the sequence
+    function void select_power_run(int run);
+      expected = run_expected[run];
+      observations = run_observations[run];
+    endfunction
+
+    // A repair word from the design against the model's. Where the cells allow more than one
+    // cover, any cover of the located cells of the memory's last run that uses no more spares
+    // and no flagged spare is accepted.
+    function bit repair_matches(int memory, spare_word_t seen_word, spare_word_t model_word,
+                                output bit alternative);
+      int used_seen;
+      int used_model;
+      alternative = 1'b0;
+      if (same_lines(seen_word, model_word)) return 1'b1;
+      used_seen  = 0;
+      used_model = 0;
+      for (int s = 0; s < 2; s++) begin
+        if (seen_word.row_en[s] && spare_defect[memory][s]) return 1'b0;
+        if (seen_word.column_en[s] && spare_defect[memory][2+s]) return 1'b0;
+        used_seen += int'(seen_word.row_en[s]) + int'(seen_word.column_en[s]);
+        used_model += int'(model_word.row_en[s]) + int'(model_word.column_en[s]);
+      end
+      if (used_seen > used_model || located_row[memory].size() == 0) return 1'b0;
+      foreach (located_row[memory][i]) begin
+        if (!carries(
+                seen_word, 1'b0, located_row[memory][i]
+            ) && !carries(
+                seen_word, 1'b1, located_column[memory][i]
+            )) begin
+          return 1'b0;
+        end
+      end
+      alternative = 1'b1;
+      return 1'b1;
     endfunction
 
     // Compare a log, read as a multiset, with the prediction. With drops, every logged
