@@ -773,7 +773,7 @@ task automatic test_meet_abort_power_on();
   int memory;
   int steps;
   int aborted_at;
-  int hits[5];
+  int hits[9];
   int delays[$];
   int unsigned chain_starts;
   cmd_opcode_e opcodes[$];
@@ -781,8 +781,17 @@ task automatic test_meet_abort_power_on();
   repair = meet_repair_word(memory, 0);
   blank  = '0;
   fuse_program('{memory}, '{repair});
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
-  opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  steps = BUILD_HAS_BIRA ? 8 : 3;
+  opcodes = '{
+      CMD_FUSE_LOAD,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY
+  };
   foreach (hits[index]) hits[index] = 0;
 
   // Abort delays from the end of the core reset, finer near the start
@@ -876,6 +885,10 @@ task automatic test_meet_abort_power_on();
     while (!done && cycle < limit) wait_cycles(200);
     check(done, $sformatf("%s: done never rose", what));
     expect_completion(5000, 3, CMD_REPAIR_APPLY, SRC_AUTO, ST_ABORTED, what);
+    for (int index = 4; index < steps; index++) begin
+      expect_completion(5000, index, opcodes[index], SRC_AUTO, ST_ABORTED, $sformatf(
+                        "%s, confirmation step %0d", what, index));
+    end
     reg_read(REG_STATUS, value);
     check(value[8] && !value[9] && value[3:0] == 4'h0, $sformatf("%s: STATUS 0x%08h", what, value));
     meet_repair_is(memory, repair, same_new);
@@ -1975,20 +1988,33 @@ task automatic test_meet_power_on_command();
   bit error;
   int unsigned cycles;
   int steps;
+  int queued_steps;
+  int command_entries = 5;
+  logic [7:0] skipped = 8'h03;
   int accepted = 0;
   int memories[$];
   repair_t repairs[$];
   completion_t entry;
   cmd_opcode_e opcodes[$];
-  steps   = BUILD_HAS_BIRA ? 4 : 3;
-  opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
+  steps = BUILD_HAS_BIRA ? 8 : 3;
+  queued_steps = BUILD_HAS_BIRA ? 4 : 3;
+  opcodes = '{
+      CMD_FUSE_LOAD,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY
+  };
   fuse_program(memories, repairs);
   autostart = 1'b1;
   core_reset(4);
 
   // Write commands from the first access on. Until the first step leaves the queue they may
   // meet a full queue. The free entries are then taken, and the next command is rejected.
-  for (int attempt = 0; attempt < 400 && accepted < STATUS_DEPTH - steps; attempt++) begin
+  for (int attempt = 0; attempt < 400 && accepted < command_entries - queued_steps; attempt++) begin
     reg_write(REG_ERROR, 32'h0);
     submit(command_word(CMD_CLEAR_LOG), error, cycles);
     if (!error) accepted++;
@@ -1998,10 +2024,10 @@ task automatic test_meet_power_on_command();
   end
   autostart = 1'b0;
   note($sformatf("%0d commands accepted beside %0d power-on steps", accepted, steps));
-  check(accepted == STATUS_DEPTH - steps, $sformatf(
+  check(accepted == command_entries - queued_steps, $sformatf(
         "%0d commands accepted during the power-on sequence, expected %0d",
         accepted,
-        STATUS_DEPTH - steps
+        command_entries - queued_steps
         ));
   reg_write(REG_ERROR, 32'h0);
   submit(command_word(CMD_CLEAR_LOG), error, cycles);
@@ -2021,7 +2047,8 @@ task automatic test_meet_power_on_command();
     if (index < steps) begin
       check(
           entry.valid && entry.number == index && entry.source == SRC_AUTO &&
-                entry.opcode == opcodes[index] && entry.status == ST_OK,
+                entry.opcode == opcodes[index] &&
+                entry.status == (index < queued_steps ? ST_OK : skipped),
           $sformatf(
           "record %0d: valid %0b seq %0d source %0d opcode %0d %s",
           index,

@@ -535,16 +535,14 @@ endfunction
 
 // Power-on sequence with faults in a serial memory, then the confirmation run from software.
 // With one stuck cell the located spare covers it and the memory passes. With two stuck-at-1
-// bits in one word of three rows, only the lower bit is located, the analysis takes its
-// column, and the confirmation run still fails.
+// bits in one word of three rows, step 2 locates only the lower bit and the analysis takes its
+// column, round 1 of the sequence locates the upper bit, and round 2 confirms both columns.
 task automatic test_poweron_confirm(input bit two_faults);
   completion_t entry;
   logic [31:0] verdicts[8];
   logic [31:0] value;
   longint unsigned limit;
-  cmd_opcode_e steps[4] = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
-  int memories[$];
-  repair_t repairs[$];
+  logic [31:0] image[$];
   int memory;
   int group;
   int width;
@@ -590,16 +588,15 @@ task automatic test_poweron_confirm(input bit two_faults);
     end
   end
 
-  // Predict the power-on run: every group with DiagRSMarch, no retest
-  fuse_program(memories, repairs);
-  model_ref.clear_defects();
-  model_ref.reset_results();
+  // Predict the power-on sequence with its confirmation rounds
+  poweron_empty_image(image);
+  poweron_program_fuse(image);
   tb_fault_pkg::monitor_clear_all();
-  model_ref.predict(int'(used_groups()), tb_model_pkg::PROGRAM_DIAG_RS, 0);
-  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_UNCONFIRMED, $sformatf(
+  model_ref.predict_power_on(image);
+  check(model_ref.run_verdict[0][memory] == tb_model_pkg::VERDICT_UNCONFIRMED, $sformatf(
         "memory %0d: model verdict %0d after the power-on run, the test expects 6",
         memory,
-        model_ref.verdict[memory]
+        model_ref.run_verdict[0][memory]
         ));
 
   // Power on with autostart and stream the log
@@ -616,12 +613,13 @@ task automatic test_poweron_confirm(input bit two_faults);
   check(done, "power-on sequence did not finish");
   note("power-on sequence done");
 
-  // Check the four step records, in sequence order
-  for (int index = 0; index < 4; index++) begin
+  // Check the step records, in sequence order
+  foreach (model_ref.power_steps[index]) begin
     pop_completion(entry);
     check(
-        entry.valid && entry.source == SRC_AUTO && entry.opcode == steps[index] &&
-              entry.status == ST_OK && entry.number == index,
+        entry.valid && entry.source == SRC_AUTO &&
+              entry.opcode == model_ref.power_steps[index].opcode &&
+              entry.status == model_ref.power_steps[index].status && entry.number == index,
         $sformatf(
         "power-on step %0d: valid %0b seq %0d source %0d opcode %0d %s",
         index,
@@ -635,7 +633,7 @@ task automatic test_poweron_confirm(input bit two_faults);
         ));
   end
   pop_completion(entry);
-  check(!entry.valid, "a fifth completion record after the power-on sequence");
+  check(!entry.valid, "a completion record after the last power-on step");
 
   // Check the records, flags and verdicts of the power-on run
   model_drain_stream(20000 + 8 * int'(model_ref.observations));
@@ -657,7 +655,8 @@ task automatic test_poweron_confirm(input bit two_faults);
   model_check("power-on run");
   check(model_dropped == 0, $sformatf("power-on run: %0d observations dropped", model_dropped));
 
-  // The merged apply must put a spare on the located cells
+  // The merged apply must put a spare on the cells that the first run located
+  model_ref.select_power_run(0);
   foreach (rows[i]) begin
     int located [$];
     int address;
@@ -692,18 +691,12 @@ task automatic test_poweron_confirm(input bit two_faults);
   note($sformatf("confirmation run of group %0d", group));
   model_run(group_bit(group), tb_model_pkg::PROGRAM_DIAG_RS, 0, 1'b1, READOUT_STREAM);
   model_check("confirmation run");
-  if (two_faults) begin
-    check(model_ref.failed[memory], $sformatf(
-          "memory %0d: the model passes the confirmation run, the test expects a failure", memory));
-    check(mem_fail[memory], $sformatf("memory %0d passed the confirmation run", memory));
-  end else begin
-    check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS, $sformatf(
-          "memory %0d: model verdict %0d in the confirmation run, the test expects pass",
-          memory,
-          model_ref.verdict[memory]
-          ));
-    check(!mem_fail[memory], $sformatf("memory %0d failed the confirmation run", memory));
-  end
+  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS, $sformatf(
+        "memory %0d: model verdict %0d in the confirmation run, the test expects pass",
+        memory,
+        model_ref.verdict[memory]
+        ));
+  check(!mem_fail[memory], $sformatf("memory %0d failed the confirmation run", memory));
   note($sformatf(
        "confirmation run: memory %0d verdict %0d, model %0d",
        memory,
