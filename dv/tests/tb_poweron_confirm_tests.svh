@@ -855,7 +855,7 @@ endtask
 
 // ABORT swept across the end of step 3, where round 1 is decided. Step 3 or step 4 is the
 // first to post ABORTED. Step 4 either never ran, and the verdicts of step 2 stay, or was
-// stopped, and its group reads incomplete.
+// stopped, and its group reads incomplete. The later offsets reach into the confirmation run.
 task automatic test_poweron_abort_decide();
   logic [31:0] image[$];
   int memory;
@@ -864,12 +864,13 @@ task automatic test_poweron_abort_decide();
   if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
   poweron_two_bit_faults(memory);
   poweron_empty_image(image);
-  for (int offset = -6; offset <= 14; offset += 2) begin
+  for (int offset = -4; offset <= 20; offset += 2) begin
     string tag;
     completion_t entry;
     bit error;
     int aborted_at;
     bit run_started;
+    bit stopped;
     longint unsigned target;
     tag = $sformatf("abort %0d cycles after the end of the merging shift", offset);
     poweron_start(image, tag);
@@ -919,10 +920,26 @@ task automatic test_poweron_abort_decide();
     check(!(aborted_at == 3 && run_started), $sformatf(
           "%s: the confirmation run started although step 3 was aborted", tag));
 
+    // A run stopped before its first SRAM access cannot be told from one that never started
+    // at the ports, so its group reads either incomplete or the verdicts of step 2, the same
+    // for every memory of the group
+    stopped = 1'b0;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (model_ref.run_mask[1][model_ref.lane_group[m]] &&
+          int'(poweron_done_verdict[m]) == tb_model_pkg::VERDICT_INCOMPLETE) begin
+        stopped = 1'b1;
+      end
+    end
+    check(!run_started || stopped, $sformatf(
+          "%s: the confirmation run made SRAM accesses, but its group is not incomplete", tag));
+    check(aborted_at == 4 || !stopped, $sformatf(
+          "%s: step 3 was aborted, but the group of round 1 reads incomplete", tag));
+    note($sformatf("%s: group of round 1 %s", tag, stopped ? "incomplete" : "keeps step 2"));
+
     // Step 3 has activated its words before its shift ended, so they stay
     for (int m = 0; m < NUM_MEM; m++) begin
       int want;
-      want = run_started && model_ref.run_mask[1][model_ref.lane_group[m]] ?
+      want = stopped && model_ref.run_mask[1][model_ref.lane_group[m]] ?
           tb_model_pkg::VERDICT_INCOMPLETE : model_ref.run_verdict[0][m];
       check(
           int'(poweron_done_verdict[m]) == want, $sformatf(
