@@ -720,6 +720,9 @@ package tb_model_pkg;
     int run_verdict[POWER_ON_RUNS][MODEL_MEM_MAX];
     bit run_failed[POWER_ON_RUNS][MODEL_MEM_MAX];
     spare_word_t applied[POWER_ON_APPLIES][MODEL_MEM_MAX];
+
+    // Memories whose faults the testbench removes before a run of the sequence
+    bit heal_before_run[POWER_ON_RUNS][MODEL_MEM_MAX];
     longint unsigned memory_observations[MODEL_MEM_MAX];
 
     // Collar copy of the last word of each serial memory
@@ -756,6 +759,7 @@ package tb_model_pkg;
         suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
         spare_defect[m] = '{0, 0, 0, 0};
+        for (int r = 0; r < POWER_ON_RUNS; r++) heal_before_run[r][m] = 1'b0;
         active[m] = empty_spares();
         fuse_named[m] = 1'b0;
         fuse_word[m] = empty_spares();
@@ -1244,8 +1248,8 @@ package tb_model_pkg;
 
     // Predict a run on the given copies of the arrays, or on fresh copies of the SRAMs where
     // none is given. The copies keep what the run wrote, so a later run can follow on them.
-    // In a confirmation run of the power-on sequence a memory that passes after failing
-    // before reads repairable.
+    // In a confirmation run of the power-on sequence a memory that passes reads repairable
+    // after repairable or repairable unconfirmed, and stays unrepairable.
     function void predict_on(ref tb_mem_state states[MODEL_MEM_MAX], input int group_mask,
                              input int program_select, input int retest, input bit confirmation);
       expected.delete();
@@ -1309,9 +1313,10 @@ package tb_model_pkg;
         located_row[m] = cell_row[m];
         located_column[m] = cell_column[m];
         if (!failed[m]) begin
-          if (confirmation && previous_verdict inside {VERDICT_REPAIRABLE, VERDICT_UNREPAIRABLE,
-                                             VERDICT_UNCONFIRMED}) begin
+          if (confirmation && previous_verdict inside {VERDICT_REPAIRABLE, VERDICT_UNCONFIRMED}) begin
             verdict[m] = VERDICT_REPAIRABLE;
+          end else if (confirmation && previous_verdict == VERDICT_UNREPAIRABLE) begin
+            verdict[m] = VERDICT_UNREPAIRABLE;
           end else begin
             verdict[m] = VERDICT_PASS;
           end
@@ -1488,6 +1493,13 @@ package tb_model_pkg;
     function void power_on_run(ref tb_mem_state states[MODEL_MEM_MAX], input int run,
                                input int group_mask);
       for (int m = 0; m < num_mem; m++) begin
+        if (heal_before_run[run][m]) begin
+          states[m].faults.delete();
+          states[m].stuck_mask.delete();
+          states[m].stuck_value.delete();
+          states[m].last_write.delete();
+          states[m].read_count.delete();
+        end
         states[m].set_spares({active[m].row_en[1], active[m].row_en[0]}, active[m].row[0],
                              active[m].row[1], {active[m].column_en[1], active[m].column_en[0]},
                              active[m].column[0], active[m].column[1]);
