@@ -19,6 +19,9 @@ function automatic bit poweron_test(input string name);
     "poweron_command_confirm": return 1'b1;
     "poweron_bound": return 1'b1;
     "poweron_no_bira": return 1'b1;
+    "poweron_unrepairable_stays": return 1'b1;
+    "poweron_abort_early": return 1'b1;
+    "poweron_mislocated_flags": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -53,6 +56,8 @@ int poweron_record_run[$];
 logic [2:0] poweron_done_verdict[NUM_MEM];
 tb_model_pkg::spare_word_t poweron_pins[tb_model_pkg::POWER_ON_APPLIES][NUM_MEM];
 tb_model_pkg::spare_word_t poweron_done_pins[NUM_MEM];
+bit poweron_busy_seen = 1'b0;
+longint unsigned poweron_busy_gaps[$];
 
 function automatic tb_model_pkg::spare_word_t poweron_pin_word(input int memory);
   tb_model_pkg::spare_word_t word;
@@ -111,6 +116,12 @@ always @(posedge clk) begin
 
     if (irq && !poweron_irq_last) poweron_irq_rise = cycle;
 
+    // busy from the start of the sequence to its last record
+    if (busy) poweron_busy_seen = 1'b1;
+    else if (poweron_busy_seen && !poweron_done_seen && poweron_busy_gaps.size() < 16) begin
+      poweron_busy_gaps.push_back(cycle);
+    end
+
     // Verdicts and spares as done rises
     if (done && !poweron_done_last && !poweron_done_seen) begin
       poweron_done_seen  = 1'b1;
@@ -141,6 +152,8 @@ task automatic poweron_watch_clear();
   poweron_run_memories.delete();
   poweron_records.delete();
   poweron_record_run.delete();
+  poweron_busy_seen = 1'b0;
+  poweron_busy_gaps.delete();
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -245,9 +258,19 @@ function automatic int poweron_step_status(input int index, input int aborted_fr
   return model_ref.power_steps[index].status;
 endfunction
 
-// Pop the step records and check them against the model
+// Pop the step records and check them against the model. busy must have stayed high from
+// the start of the sequence to the record of its last step, which done follows.
 task automatic poweron_check_steps(input string tag, input int aborted_from = -1);
   completion_t entry;
+  foreach (poweron_busy_gaps[i]) begin
+    check(poweron_busy_gaps[i] + 2 >= poweron_done_cycle, $sformatf(
+          "%s: busy low %0d cycles after reset, done %0d cycles after reset",
+          tag,
+          poweron_busy_gaps[i] - poweron_reset_cycle,
+          poweron_done_cycle - poweron_reset_cycle
+          ));
+  end
+  check(poweron_busy_seen, $sformatf("%s: busy never rose in the sequence", tag));
   foreach (model_ref.power_steps[index]) begin
     tb_model_pkg::power_step_t step;
     int status;
@@ -1285,6 +1308,148 @@ task automatic test_poweron_no_bira();
   tb_fault_pkg::fault_clear();
 endtask
 
+// A serial memory that step 2 finds unrepairable, in the group of an unconfirmed one, is
+// rerun in round 1. Its cells are taken away before that run, so it passes, and it stays
+// unrepairable.
+task automatic test_poweron_unrepairable_stays();
+  logic [31:0] image[$];
+  int memory;
+  int other;
+  int rows[$];
+  int group;
+  model_setup();
+  if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
+  memory = poweron_serial_memory(-1);
+  group  = int'(MEM_TABLE[memory].group);
+  other  = -1;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    if (m != memory && int'(MEM_TABLE[m].group) == group && MEM_TABLE[m].width >= 5 && poweron_rows(
+            m
+        ) >= 5) begin
+      other = m;
+    end
+  end
+  check(other >= 0, "no second serial memory with five rows and five bits in the group");
+  if (other < 0) return;
+  poweron_draw_rows(memory, 1, rows);
+  poweron_stuck_word(memory, rows, 0, '{2}, 1'b1);
+
+  // Five cells in five rows and five bit columns need five lines
+  for (int k = 0; k < 5; k++) model_stuck(other, poweron_address(other, 2 * k, 0), k + 1, 1'b1);
+  model_ref.heal_before_run[1][other] = 1'b1;
+  note($sformatf(
+       "memory %0d: one stuck cell, memory %0d: five cells removed before round 1", memory, other));
+  poweron_empty_image(image);
+  poweron_start(image, "unrepairable stays");
+  poweron_expect_model(memory, tb_model_pkg::VERDICT_UNCONFIRMED, tb_model_pkg::VERDICT_REPAIRABLE,
+                       2, "unrepairable stays");
+  poweron_expect_model(other, tb_model_pkg::VERDICT_UNREPAIRABLE,
+                       tb_model_pkg::VERDICT_UNREPAIRABLE, 2, "unrepairable stays");
+  check(!model_ref.run_failed[1][other], "unrepairable stays: the model fails the rerun");
+
+  // Take the cells away while step 3 applies, between the runs
+  poweron_wait_step(3, "unrepairable stays");
+  tb_fault_pkg::fault_clear_memory(other);
+  poweron_wait_done("unrepairable stays");
+  poweron_check_all("unrepairable stays");
+  tb_fault_pkg::fault_clear();
+endtask
+
+// ABORT in the fuse load and in the fuse apply: step 2 is flushed before it starts, so every
+// step from the aborted one posts ABORTED and every memory reads not tested
+task automatic test_poweron_abort_early();
+  logic [31:0] image[$];
+  logic [31:0] low;
+  logic [31:0] high;
+  int memory;
+  int rows[$];
+  model_setup();
+  memory = poweron_serial_memory(-1);
+  if (memory >= 0) begin
+    poweron_draw_rows(memory, 1, rows);
+    poweron_stuck_word(memory, rows, 0, '{1}, 1'b1);
+  end
+  poweron_empty_image(image);
+  for (int target = 0; target < 2; target++) begin
+    string tag;
+    bit error;
+    tag = $sformatf("abort in step %0d", target);
+
+    // A slow acknowledge keeps the fuse load running long enough to be aborted
+    fuse.ack_latency = target == 0 ? 200 : 2;
+    poweron_start(image, tag);
+    if (target == 1) poweron_wait_step(1, tag);
+    wait_cycles($urandom_range(20));
+    apb.write(REG_ABORT, 32'h1, error);
+    check(!error, $sformatf("%s: ABORT write got PSLVERR", tag));
+    fuse.ack_latency = 2;
+    poweron_wait_done(tag);
+    poweron_check_steps(tag, target);
+    check(poweron_run < 0, $sformatf("%s: a run made SRAM accesses", tag));
+    for (int m = 0; m < NUM_MEM; m++) begin
+      check(
+          poweron_done_verdict[m] == 3'd0, $sformatf(
+          "%s: memory %0d verdict %0d at done, expected not tested", tag, m, poweron_done_verdict[m]
+          ));
+    end
+    reg_read(REG_TESTED_LO, low);
+    reg_read(REG_TESTED_HI, high);
+    check({high, low} == '0, $sformatf("%s: TESTED 0x%08h%08h", tag, high, low));
+    submit_ok(command_word(CMD_CLEAR_LOG));
+    expect_completion(5000, model_ref.power_steps.size(), CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf(
+                      "%s: command afterwards", tag));
+  end
+  tb_fault_pkg::fault_clear();
+endtask
+
+// Transition faults in one bit column of three rows of a serial memory. The serial rule can
+// locate such a fault at a good bit. The rounds then fail on the spare put on that bit, flag
+// it and move its line, as the model predicts.
+task automatic test_poweron_mislocated_flags();
+  logic [31:0] image[$];
+  int memory;
+  int rows[$];
+  int bit_index;
+  bit value;
+  bit flagged;
+  model_setup();
+  if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
+  memory = poweron_serial_memory(-1);
+  poweron_draw_rows(memory, 3, rows);
+  bit_index = 2 + $urandom_range(int'(MEM_TABLE[memory].width) - 5);
+  value = 1'(test_seed);
+  foreach (rows[i]) begin
+    tb_fault_pkg::fault_add(tb_fault_pkg::fault_cell(
+                            tb_fault_pkg::FAULT_TRANSITION,
+                            memory,
+                            poweron_address(
+                                memory, rows[i], 0
+                            ),
+                            bit_index,
+                            value
+                            ));
+  end
+  note($sformatf(
+       "memory %0d rows %p: transition faults at bit %0d, value %0d", memory, rows, bit_index, value
+       ));
+  poweron_empty_image(image);
+  poweron_start(image, "mislocated");
+  flagged = 1'b0;
+  for (int s = 0; s < 4; s++) if (model_ref.spare_defect[memory][s]) flagged = 1'b1;
+  note($sformatf(
+       "mislocated: the model gives verdict %0d, flags %04b, %0d runs",
+       model_ref.verdict[memory],
+       model_ref.defect_flags(
+           memory
+       ),
+       model_ref.power_runs
+       ));
+  check(flagged, "mislocated: the model flags no spare, so the case does not arise");
+  poweron_wait_done("mislocated");
+  poweron_check_all("mislocated");
+  tb_fault_pkg::fault_clear();
+endtask
+
 // ---------------------------------------------------------------------------------------------
 // Dispatch, one process per test
 
@@ -1380,6 +1545,30 @@ initial begin : run_poweron_no_bira
   wait (dispatch_ready);
   if (test_name == "poweron_no_bira") begin
     test_poweron_no_bira();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_poweron_unrepairable_stays
+  wait (dispatch_ready);
+  if (test_name == "poweron_unrepairable_stays") begin
+    test_poweron_unrepairable_stays();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_poweron_abort_early
+  wait (dispatch_ready);
+  if (test_name == "poweron_abort_early") begin
+    test_poweron_abort_early();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_poweron_mislocated_flags
+  wait (dispatch_ready);
+  if (test_name == "poweron_mislocated_flags") begin
+    test_poweron_mislocated_flags();
     dispatch_done = 1'b1;
   end
 end
