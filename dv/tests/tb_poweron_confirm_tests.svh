@@ -933,10 +933,10 @@ task automatic test_poweron_abort_decide();
     check(aborted_at inside {3, 4}, $sformatf("%s: first aborted step %0d", tag, aborted_at));
     run_started = poweron_run >= 1;
     note($sformatf(
-         "%s: first aborted step %0d, confirmation run %s",
+         "%s: first aborted step %0d, SRAM accesses over %0d cycles in round 1",
          tag,
          aborted_at,
-         run_started ? "started" : "not started"
+         run_started ? poweron_run_last[1] - poweron_run_first[1] + 1 : 0
          ));
     if (first_aborted.exists(aborted_at)) first_aborted[aborted_at]++;
     else first_aborted[aborted_at] = 1;
@@ -957,7 +957,8 @@ task automatic test_poweron_abort_decide();
           "%s: the confirmation run made SRAM accesses, but its group is not incomplete", tag));
     check(aborted_at == 4 || !stopped, $sformatf(
           "%s: step 3 was aborted, but the group of round 1 reads incomplete", tag));
-    note($sformatf("%s: group of round 1 %s", tag, stopped ? "incomplete" : "keeps step 2"));
+    if (stopped) note($sformatf("%s: group of round 1 incomplete", tag));
+    else note($sformatf("%s: group of round 1 keeps the verdicts of step 2", tag));
 
     // Step 3 has activated its words before its shift ended, so they stay
     for (int m = 0; m < NUM_MEM; m++) begin
@@ -1271,13 +1272,18 @@ task automatic test_poweron_bound();
   tb_fault_pkg::fault_clear();
 endtask
 
-// Without rl_bira the sequence is steps 0 to 2: a serial stuck cell reads fail, no
-// confirmation step runs, and the first command takes number 3
+// Without rl_bira the sequence is steps 0 to 2: a serial stuck cell reads fail and no
+// confirmation step runs. Steps 0 to 2 leave one queue entry free, so two commands are
+// accepted during the sequence, and they take numbers 3 and 4.
 task automatic test_poweron_no_bira();
   logic [31:0] image[$];
   completion_t entry;
+  bit error;
+  int unsigned cycles;
   int memory;
   int rows[$];
+  int queued_steps;
+  int accepted;
   model_setup();
   memory = poweron_serial_memory(-1);
   if (memory < 0) return;
@@ -1287,11 +1293,38 @@ task automatic test_poweron_no_bira();
   poweron_start(image, "no rl_bira");
   check(model_ref.power_steps.size() == (BUILD_HAS_BIRA ? 8 : 3), $sformatf(
         "no rl_bira: the model has %0d steps", model_ref.power_steps.size()));
+
+  // Commands beside the queued steps, until the five command entries are taken
+  queued_steps = BUILD_HAS_BIRA ? 4 : 3;
+  accepted = 0;
+  for (
+      int attempt = 0; attempt < 200 && accepted < POWERON_COMMAND_ENTRIES - queued_steps; attempt++
+  ) begin
+    submit(command_word(CMD_CLEAR_LOG), error, cycles);
+    if (!error) accepted++;
+  end
+  check(accepted == POWERON_COMMAND_ENTRIES - queued_steps, $sformatf(
+        "no rl_bira: %0d commands accepted during the sequence, expected %0d",
+        accepted,
+        POWERON_COMMAND_ENTRIES - queued_steps
+        ));
+  reg_write(REG_ERROR, 32'h0);
+  submit(command_word(CMD_CLEAR_LOG), error, cycles);
+  check(error, "no rl_bira: a command accepted past the five entries");
+  reg_expect(REG_ERROR, {8'h0, 16'd1, ST_QUEUE_FULL}, 32'hFFFF_FFFF,
+             "no rl_bira: ERROR after the command past the entries");
+  check(!done, "no rl_bira: the sequence ended before the commands were written");
   poweron_wait_done("no rl_bira");
+
+  // Steps, then the commands in their order
   poweron_check_all("no rl_bira");
+  for (int index = 0; index < accepted; index++) begin
+    expect_completion(5000, model_ref.power_steps.size() + index, CMD_CLEAR_LOG, SRC_APB, ST_OK,
+                      "no rl_bira: command written during the sequence");
+  end
   pop_completion(entry);
   check(!entry.valid, $sformatf(
-        "no rl_bira: a record after the last step, seq %0d opcode %0d %s",
+        "no rl_bira: an extra record, seq %0d opcode %0d %s",
         entry.number,
         entry.opcode,
         status_name(
@@ -1302,9 +1335,6 @@ task automatic test_poweron_no_bira();
     check(poweron_done_verdict[memory] == 3'(tb_model_pkg::VERDICT_FAIL), $sformatf(
           "no rl_bira: memory %0d verdict %0d", memory, poweron_done_verdict[memory]));
   end
-  submit_ok(command_word(CMD_CLEAR_LOG));
-  expect_completion(5000, model_ref.power_steps.size(), CMD_CLEAR_LOG, SRC_APB, ST_OK,
-                    "no rl_bira: command afterwards");
   tb_fault_pkg::fault_clear();
 endtask
 
