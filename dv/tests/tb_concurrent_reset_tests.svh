@@ -75,7 +75,7 @@ task automatic test_meet_abort_power_on();
   int memory;
   int steps;
   int aborted_at;
-  int hits[4+CONFIRM_STEPS+1];
+  int hits[9];
   int delays[$];
   int unsigned chain_starts;
   cmd_opcode_e opcodes[$];
@@ -83,12 +83,17 @@ task automatic test_meet_abort_power_on();
   repair = meet_repair_word(memory, 0);
   blank  = '0;
   fuse_program('{memory}, '{repair});
-  steps   = BUILD_HAS_BIRA ? 4 + CONFIRM_STEPS : 3;
-  opcodes = '{CMD_FUSE_LOAD, CMD_REPAIR_APPLY, CMD_RUN, CMD_REPAIR_APPLY};
-  for (int round = 0; round < POWER_ON_ROUNDS; round++) begin
-    opcodes.push_back(CMD_RUN);
-    opcodes.push_back(CMD_REPAIR_APPLY);
-  end
+  steps = BUILD_HAS_BIRA ? 8 : 3;
+  opcodes = '{
+      CMD_FUSE_LOAD,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY,
+      CMD_RUN,
+      CMD_REPAIR_APPLY
+  };
   foreach (hits[index]) hits[index] = 0;
 
   // Abort delays from the end of the core reset, finer near the start

@@ -40,6 +40,7 @@ int unsigned dispatch_count = 0;
 `include "tb_concurrent_log_tests.svh"
 `include "tb_concurrent_reset_tests.svh"
 `include "tb_campaign_tests.svh"
+`include "tb_poweron_confirm_tests.svh"
 `include "tb_poweron_smoke.svh"
 
 // Tests that drive the power-on themselves
