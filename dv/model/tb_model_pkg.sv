@@ -538,6 +538,25 @@ package tb_model_pkg;
     int order_count[MODEL_MEM_MAX][$];
     int order_read[MODEL_MEM_MAX][$];
 
+    // Every read of each memory at its SRAM port, retest reads included, and each failing
+    // read with the positions and results of its retests, for runs that are stopped early
+    int sram_reads[MODEL_MEM_MAX];
+    int read_address[MODEL_MEM_MAX][$];
+    int stop_position[MODEL_MEM_MAX][$];
+    int stop_retest_first[MODEL_MEM_MAX][$];
+    int stop_retest_count[MODEL_MEM_MAX][$];
+    int stop_retest_base[MODEL_MEM_MAX][$];
+    record_fields_t stop_fields[MODEL_MEM_MAX][$];
+    word_t stop_mismatch[MODEL_MEM_MAX][$];
+    word_t stop_retest_fail[MODEL_MEM_MAX][$];
+
+    int unsigned stopped[longint unsigned];
+
+    // Double reads by the reads that failed: first only, second only, both
+    int double_first_only[MODEL_MEM_MAX];
+    int double_second_only[MODEL_MEM_MAX];
+    int double_both[MODEL_MEM_MAX];
+
     function new(int memories);
       num_mem = memories;
       has_bira = 1'b1;
@@ -676,7 +695,7 @@ package tb_model_pkg;
     // and its located bit and suspect flag come from locate_serial.
     function void observe_read(tb_mem_state state, record_fields_t fields, int address,
                                word_t first_data, word_t expected_word, int retest,
-                               serial_read_t read, inout int located_target);
+                               serial_read_t read, int position, inout int located_target);
       word_t mismatch;
       word_t retest_fail;
       int fail_count[int];
@@ -694,6 +713,15 @@ package tb_model_pkg;
       serial_bit = 0;
       if (serial[memory]) locate_serial(read, located_target, serial_bit, fields.suspect);
 
+      // Keep the read for stopped runs
+      fields.bit_index = serial_bit;
+      stop_position[memory].push_back(position);
+      stop_retest_first[memory].push_back(sram_reads[memory]);
+      stop_retest_count[memory].push_back(retest);
+      stop_retest_base[memory].push_back(stop_retest_fail[memory].size());
+      stop_fields[memory].push_back(fields);
+      stop_mismatch[memory].push_back(mismatch);
+
       if (retest == 0) begin
         for (int b = 0; b < width[memory]; b++) begin
           if (!mismatch[b]) continue;
@@ -709,11 +737,14 @@ package tb_model_pkg;
         word_t data;
         state.now++;
         data = state.read(address);
+        sram_reads[memory]++;
+        read_address[memory].push_back(address);
         if (serial[memory]) begin
           serial_copy[memory] = data;
           data = serial_view(memory, data, read);
         end
         retest_fail = compare_word(memory, data, expected_word);
+        stop_retest_fail[memory].push_back(retest_fail);
         for (int b = 0; b < width[memory]; b++) begin
           if (retest_fail[b]) begin
             if (fail_count.exists(b)) fail_count[b]++;
@@ -900,6 +931,7 @@ package tb_model_pkg;
                   word_t expected_word;
                   word_t first_data;
                   word_t second_data;
+                  int first_position;
                   bit double_read;
                   double_read = code inside {OP_DR0, OP_DR1};
                   if (write_index < 0) read.mode = SERIAL_READ_NO_WRITE;
@@ -919,24 +951,38 @@ package tb_model_pkg;
                         data
                     );
                   end
-                  state.now  = time_now;
+                  state.now = time_now;
                   first_data = state.read(address);
+                  first_position = sram_reads[memory];
+                  sram_reads[memory]++;
+                  read_address[memory].push_back(address);
                   if (serial[memory]) serial_copy[memory] = first_data;
                   time_now++;
                   if (double_read) begin
                     state.now   = time_now;
                     second_data = state.read(address);
+                    sram_reads[memory]++;
+                    read_address[memory].push_back(address);
                     if (serial[memory]) serial_copy[memory] = second_data;
                     time_now++;
                   end
                   if (serial[memory]) first_data = serial_view(memory, first_data, read);
+                  if (double_read) begin
+                    bit first_fails;
+                    bit second_fails;
+                    if (serial[memory]) second_data = serial_view(memory, second_data, read);
+                    first_fails  = compare_word(memory, first_data, expected_word) != '0;
+                    second_fails = compare_word(memory, second_data, expected_word) != '0;
+                    if (first_fails && second_fails) double_both[memory]++;
+                    else if (first_fails) double_first_only[memory]++;
+                    else if (second_fails) double_second_only[memory]++;
+                  end
                   observe_read(state, fields, address, first_data, expected_word, retest, read,
-                               located_target);
+                               first_position, located_target);
                   if (double_read) begin
                     fields.second = 1'b1;
-                    if (serial[memory]) second_data = serial_view(memory, second_data, read);
                     observe_read(state, fields, address, second_data, expected_word, retest, read,
-                                 located_target);
+                                 first_position + 1, located_target);
                   end
                 end
                 default: ;
@@ -1047,6 +1093,18 @@ package tb_model_pkg;
         order_key[m].delete();
         order_count[m].delete();
         order_read[m].delete();
+        sram_reads[m] = 0;
+        read_address[m].delete();
+        stop_position[m].delete();
+        stop_retest_first[m].delete();
+        stop_retest_count[m].delete();
+        stop_retest_base[m].delete();
+        stop_fields[m].delete();
+        stop_mismatch[m].delete();
+        stop_retest_fail[m].delete();
+        double_first_only[m] = 0;
+        double_second_only[m] = 0;
+        double_both[m] = 0;
         if (!(lane_enable[m] && group_mask[lane_group[m]])) continue;
         tested[m] = 1'b1;
         failed[m] = 1'b0;
@@ -1174,6 +1232,50 @@ package tb_model_pkg;
         end
       end
       return errors;
+    endfunction
+
+    // Observations of one memory, into stopped, when its run stops after reads_issued reads at
+    // its SRAM port. Retests not yet issued are dropped, and each failing read is classified
+    // over the retests it received, so a failed bit with no retest received is stable.
+    // waiting counts the failing reads cut before their last retest.
+    function void stopped_expected(int memory, int reads_issued, output int waiting,
+                                   output bit memory_failed);
+      stopped.delete();
+      waiting = 0;
+      memory_failed = 1'b0;
+      foreach (stop_position[memory][i]) begin
+        record_fields_t fields;
+        int received;
+        int bits;
+        if (stop_position[memory][i] >= reads_issued) continue;
+        memory_failed = 1'b1;
+        received = 0;
+        for (int r = 0; r < stop_retest_count[memory][i]; r++) begin
+          if (stop_retest_first[memory][i] + r < reads_issued) received++;
+        end
+        if (received < stop_retest_count[memory][i]) waiting++;
+        fields = stop_fields[memory][i];
+        bits   = serial[memory] ? 1 : width[memory];
+        for (int b = 0; b < bits; b++) begin
+          int failures;
+          int count;
+          bit read_failed;
+          failures = 0;
+          for (int r = 0; r < received; r++) begin
+            if (stop_retest_fail[memory][stop_retest_base[memory][i]+r][b]) failures++;
+          end
+          read_failed = stop_mismatch[memory][i][b];
+          if (!read_failed && failures == 0) continue;
+          if (!serial[memory]) fields.bit_index = b;
+          if (stop_retest_count[memory][i] == 0) fields.retest_class = CLASS_NONE;
+          else if (!read_failed) fields.retest_class = CLASS_RETEST_ONLY;
+          else if (failures == received) fields.retest_class = CLASS_STABLE;
+          else fields.retest_class = CLASS_INTERMITTENT;
+          count = failures + int'(read_failed);
+          if (stopped.exists(record_key(fields))) stopped[record_key(fields)] += count;
+          else stopped[record_key(fields)] = count;
+        end
+      end
     endfunction
 
     // Compare pass/fail flags, tested flags and verdicts
