@@ -24,6 +24,7 @@ int unsigned bad_command_worst = 0;
 `include "tb_review3_tests.svh"
 `include "tb_concurrent_tests.svh"
 `include "tb_logacc_tests.svh"
+`include "tb_lane_stress_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
@@ -480,6 +481,7 @@ initial begin : run_unknown
   known = known || slot_log_test(test_name) || model2_test(test_name);
   known = known || review3_test(test_name) || meet_test(test_name);
   known = known || logacc_test(test_name);
+  known = known || lane_stress_test(test_name);
   if (!known) begin
     check(1'b0, $sformatf("unknown test %s", test_name));
     dispatch_done = 1'b1;
