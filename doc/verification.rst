@@ -120,8 +120,9 @@ Invariants
      - ``rl_ora_log_checker``, ``rl_ora_checker``, ``f1_readout_timing``,
        ``f2_wordline_hold``, ``f6_merge_pop_race``, ``f12_stuck_column_overflow``,
        ``log_pop_same_cycle``, ``log_repeat_saturate``, ``log_hold_release``,
-       ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, unit test
-       ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and ``rl_ora_retest``
+       ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, the ``lane_``
+       tests, unit test ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and
+       ``rl_ora_retest``
    * - Running groups never exceed the power budget
      - ``rl_sched_checker``, ``admit_budget_eight``, ``admit_budget_random``, proof
        ``rl_sched_budget`` ``budget``
@@ -140,13 +141,13 @@ Corner cases and bad input
    * - Case
      - Tests
    * - A double read at the last address in down order
-     - ``dr_last_down``
+     - ``dr_last_down``, and with retest ``lane_last_address_retest``
    * - A 4-word memory grouped with a 16K-word one
      - ``f3_depth_mix`` and ``test_time`` on ``corner``
    * - Fail-log overflow under a stuck column
      - ``f12_stuck_column_overflow``
    * - A fault that fails only on retest
-     - ``retest_only``
+     - ``retest_only``, ``lane_retest_only_lanes``
    * - A fuse image with a CRC error merged with new repairs
      - No single test. ``apply_status`` loads an image that fails its CRC and then applies
        the fuse repairs alone, and ``autostart_merge`` merges new repairs in a power-on
@@ -306,6 +307,60 @@ ones, and no key may hold more than its prediction.
        the reads that the memory was given before the abort, counted at its SRAM port.
        Retest is off, because the specification did not yet say what a stop does to
        retests not yet sent when the test was written.
+
+Comparator lanes
+~~~~~~~~~~~~~~~~
+
+The ``lane_`` tests load the comparator lanes as hard as the specification allows and check
+every run against the model: the log as a multiset with repeat counts and retest classes,
+``DROP_COUNT``, the balance of observations, the overflow flags, pass/fail flags and
+verdicts. They also compare the reads at each SRAM port, retest reads included, with the
+reads that the model makes, so a retest sent to a lane that passed, or one too many or too
+few, is caught even when it changes no record. A cell that inverts every read (an
+intermittent cell that always fires) makes a lane fail the same reads on every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``lane_group_flood``
+     - Every lane of each group of two or more memories fails the reads of the first steps
+       of every up and down element together, with stuck wordlines and stuck columns on top.
+       DiagRSMarch, March C- and a double-read microcode, retest 0, 1 and 7, both policies,
+       the stream stalled at random or the log read only after the run. Exact match where
+       nothing may drop, balance where the log overflows.
+   * - ``lane_double_read_split``
+     - Intermittent and deceptive read-destructive cells give double reads whose first read
+       fails and second passes, and the reverse, on parallel and serial lanes, with retest
+       1 to 7, so that the retests of a first read come after its second read.
+   * - ``lane_retest_only_lanes``
+     - Words that fail every read in one bit beside rarely failing cells, at addresses shared
+       by the lanes of a group, so that several lanes hold retest-only bits at one step, and
+       at addresses where only one lane fails and the others must not be retested.
+   * - ``lane_last_address_retest``
+     - Failing, deceptive and intermittent cells at address 0 and at the last address of
+       every lane, down elements of every scheme ending with a double read, retest 1 to 7.
+       On ``corner`` the 4-word memory shares its group with the 16K-word one.
+   * - ``lane_wide_back_to_back``
+     - The 144-bit memory alone in its group fails every bit of every read, up to eight
+       reads per step across element boundaries, beside a serial memory that fails every
+       read. Retest 0, 1 and 7, the stream ready, stalled at random or read at the end.
+       The configurations have no 144-bit memory with a column-mux factor of 8, so the
+       4-word 144-bit memory of ``mixed`` (factor 1) stands in for it.
+   * - ``lane_stop_retest``
+     - ``ABORT`` a few cycles after a chosen failing read, and ``WATCHDOG`` set to the time of
+       a failing read, with retest 1 to 7. The records of each memory must equal the model's
+       prediction for the reads it was given at its SRAM port, each failing read classified
+       over the retests it received. A memory stopped short of its last read must be
+       incomplete. The test fails unless both stops cut reads short of their retests.
+   * - ``lane_conservation``
+     - Two runs into a log that is read only afterwards, so that the second merges into the
+       first, with retest 0 to 7, both policies and a stalled, random or unused stream.
+       ``LOG_COUNT`` after the runs must equal the records then read, ``DROP_COUNT`` must
+       never fall, and the observations handed over must equal the logged records, their
+       repeat counts and ``DROP_COUNT``.
 
 Units and features
 ~~~~~~~~~~~~~~~~~~

@@ -312,6 +312,7 @@ function automatic void lane_flood_faults(input logic [NUM_GROUP-1:0] mask, inpu
       int memory;
       int depth;
       int bit_index;
+      taken.delete();
       memory = lanes[i];
       depth = model_ref.depth[memory];
       bit_index = $urandom_range(model_ref.width[memory] - 1);
@@ -430,6 +431,10 @@ function automatic void lane_double_counts(output int parallel_split[2], output 
   end
 endfunction
 
+int lane_cross_address[$];
+int lane_cross_second [$];
+int lane_cross_first  [$];
+
 // Intermittent cells that double reads see, and deceptive read-destructive cells whose first
 // read passes and second read fails
 function automatic void lane_split_faults();
@@ -446,6 +451,53 @@ function automatic void lane_split_faults();
     lane_deceptive(m, $urandom_range(model_ref.depth[m] - 1),
                    model_ref.serial[m] ? width - 1 : $urandom_range(width - 1), 1'b0);
   end
+
+  // One lane fails only the second read where another lane of its group fails only the first
+  lane_cross_address.delete();
+  lane_cross_second.delete();
+  lane_cross_first.delete();
+  for (int g = 0; g < NUM_GROUP; g++) begin
+    int lanes[$];
+    int address;
+    lane_members(g, lanes);
+    if (lanes.size() < 2 || model_ref.serial[lanes[0]]) continue;
+    address = $urandom_range(lane_shallowest(lanes) - 1);
+    lane_deceptive(lanes[0], address, 0, 1'b0);
+    lane_intermittent(lanes[1], address, 0, 32768);
+    lane_cross_address.push_back(address);
+    lane_cross_second.push_back(lanes[0]);
+    lane_cross_first.push_back(lanes[1]);
+  end
+endfunction
+
+// Double reads at which one lane failed only the second read and the other only the first
+function automatic int lane_cross_splits();
+  int count;
+  count = 0;
+  foreach (lane_cross_address[i]) begin
+    logic [3:0] failed[int];
+    failed.delete();
+    foreach (model_ref.expected[key]) begin
+      int memory;
+      int lane;
+      int operation;
+      logic [3:0] mask;
+      memory = int'(key[5:0]);
+      if (int'(key[19:6]) != lane_cross_address[i]) continue;
+      if (int'(key[46:45]) == tb_model_pkg::CLASS_RETEST_ONLY) continue;
+      if (memory == lane_cross_second[i]) lane = 0;
+      else if (memory == lane_cross_first[i]) lane = 1;
+      else continue;
+      operation = int'(key[35:28]);
+      mask = 4'b0001 << (2 * lane + int'(key[42]));
+      if (failed.exists(operation)) failed[operation] = failed[operation] | mask;
+      else failed[operation] = mask;
+    end
+
+    // First lane: second read only, second lane: first read only
+    foreach (failed[operation]) if (failed[operation] == 4'b0110) count++;
+  end
+  return count;
 endfunction
 
 // First read fails and second passes, and the reverse, with retest on parallel and serial lanes
@@ -457,8 +509,10 @@ task automatic test_lane_double_read_split();
   int serial_total[2];
   int both;
   int draw;
+  int cross_total;
   bit found;
   lane_setup();
+  cross_total = 0;
   lane_double_program(elements);
   model_load_ucode(elements);
 
@@ -470,7 +524,7 @@ task automatic test_lane_double_read_split();
     model_ref.predict(int'(model_enabled_groups()), tb_model_pkg::PROGRAM_UCODE, 3);
     lane_double_counts(parallel_split, serial_split, both);
     found = parallel_split[0] > 0 && parallel_split[1] > 0 && serial_split[0] > 0 &&
-        serial_split[1] > 0;
+        serial_split[1] > 0 && (lane_cross_address.size() == 0 || lane_cross_splits() > 0);
   end
   check(found, "double_read_split: no fault draw splits double reads on both kinds of lane");
   note($sformatf("double_read_split: draw %0d", draw));
@@ -489,14 +543,16 @@ task automatic test_lane_double_read_split();
              round == 4 ? LANE_READ_READY : LANE_READ_STREAM, LANE_NO_DROPS, tag);
     lane_double_counts(parallel_split, serial_split, both);
     note($sformatf(
-         "%s: parallel %0d first-only and %0d second-only, serial %0d and %0d, %0d both",
+         "%s: parallel %0d first-only and %0d second-only, serial %0d and %0d, %0d both, %0d split across two lanes",
          tag,
          parallel_split[0],
          parallel_split[1],
          serial_split[0],
          serial_split[1],
-         both
+         both,
+         lane_cross_splits()
          ));
+    cross_total += lane_cross_splits();
     for (int i = 0; i < 2; i++) begin
       parallel_total[i] += parallel_split[i];
       serial_total[i] += serial_split[i];
@@ -505,6 +561,8 @@ task automatic test_lane_double_read_split();
   check(
       parallel_total[0] > 0 && parallel_total[1] > 0 && serial_total[0] > 0 && serial_total[1] > 0,
       "double_read_split: the runs did not split double reads both ways");
+  check(lane_cross_address.size() == 0 || cross_total > 0,
+        "double_read_split: no double read split across two lanes of a group");
 endtask
 
 // Steps (group, address, element, operation, second read) with retest-only records in two or
