@@ -42,6 +42,7 @@ int unsigned dispatch_count = 0;
 `include "tb_campaign_tests.svh"
 `include "tb_poweron_confirm_tests.svh"
 `include "tb_poweron_smoke.svh"
+`include "tb_lane_stress_tests.svh"
 
 // Tests that drive the power-on themselves
 function automatic bit powers_on_itself(input string name);
