@@ -51,7 +51,8 @@ the other two are listed with the other open items under Known issues.
 - Defective-spare flags kept until core reset and never allocated again, carried in the eFuse
   image (version 2) so that the next power-on avoids those spares too.
 - eFuse image load with CRC-32 (versions 1 and 2), merge with new repairs, soft-repair chain
-  shift and verify, and a power-on sequence started by `autostart`.
+  shift and verify, and a power-on sequence started by `autostart` that reruns the groups of
+  unconfirmed serial repairs and merges again, in up to two rounds.
 - Build parameters remove rl_bira, the serial collar or the TAP.
 
 The documents are in `doc/`: the Reedling-MBIST interface specification (ports, registers,
