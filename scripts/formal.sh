@@ -21,11 +21,13 @@ done
 
 mkdir -p "$out/result"
 out=$(cd "$out" && pwd)
-rm -f "$out"/result/*
+rm -f "$out"/result/* "$out"/*.cpu
 
-# Run one task of one .sby file and record its verdict
+# Run one task of one .sby file and record its verdict. The limit is on the CPU seconds of the
+# task, so that a loaded machine with few cores does not fail a proof that an idle one passes.
+# Each process stops at the limit, and a hang without CPU use stops at four times it.
 run_task() {
-  local name=$1 task=$2 label dir config mode depth engine started rc verdict word seconds
+  local name=$1 task=$2 label dir config mode depth engine started rc verdict word seconds cpu
   label=$name${task:+/$task}
   dir=$out/$name${task:+_$task}
   config=$(cd "$root/formal" && sby --dumpcfg "$name.sby" $task 2>/dev/null)
@@ -36,14 +38,23 @@ run_task() {
     <<<"$config")
   started=$SECONDS
 
-  (cd "$root/formal" && timeout -k 10 "$limit" sby -f -d "$dir" "$name.sby" $task) \
-    >"$dir.log" 2>&1
+  (
+    cd "$root/formal" || exit 1
+    ulimit -S -t "$limit"
+    TIMEFORMAT='%U %S'
+    { time timeout -k 10 "$((4 * limit))" sby -f -d "$dir" "$name.sby" $task >"$dir.log" 2>&1; } \
+      2>"$dir.cpu"
+  )
   rc=$?
   seconds=$((SECONDS - started))
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$dir.cpu" 2>/dev/null)
+  cpu=${cpu:-0}
 
   word=$(awk 'NR == 1 { print $1 }' "$dir/status" 2>/dev/null)
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    verdict="FAIL (timed out after ${limit} s)"
+    verdict="FAIL (no end after $((4 * limit)) s)"
+  elif [ "$cpu" -ge "$limit" ]; then
+    verdict="FAIL (timed out after ${limit} CPU s)"
   elif [ "$rc" -ne 0 ] || [ "$word" != "PASS" ]; then
     case "$word" in
       FAIL) verdict="FAIL" ;;
@@ -59,7 +70,8 @@ run_task() {
     esac
   fi
 
-  echo "formal: $label: $verdict, $engine, ${seconds} s" | tee "$out/result/${label//\//_}"
+  echo "formal: $label: $verdict, $engine, ${seconds} s, ${cpu} CPU s" \
+    | tee "$out/result/${label//\//_}"
   if [[ "$verdict" != PASS* ]]; then
     grep -E "failed assertion|ERROR|Assert failed|unreached" "$dir.log" | head -n 5 | sed 's/^/    /'
     echo "    log: $dir.log"
@@ -91,7 +103,7 @@ for file in "${files[@]}"; do
 done
 pairs=("${slow[@]}" "${fast[@]}")
 
-echo "formal: ${#pairs[@]} tasks, $parallel at a time, ${limit} s each, in $out"
+echo "formal: ${#pairs[@]} tasks, $parallel at a time, ${limit} CPU s each, in $out"
 
 # Run the tasks in parallel
 for pair in "${pairs[@]}"; do
@@ -105,5 +117,6 @@ wait
 # Summarize
 passed=$(grep -l ": PASS" "$out"/result/* 2>/dev/null | wc -l)
 total=${#pairs[@]}
-echo "formal: $passed of $total tasks passed in ${SECONDS} s"
+cpu=$(cat "$out"/*.cpu 2>/dev/null | awk '{ sum += $1 + $2 } END { printf "%.0f", sum }')
+echo "formal: $passed of $total tasks passed in ${SECONDS} s, ${cpu} CPU s"
 [ "$passed" -eq "$total" ]
