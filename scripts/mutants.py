@@ -374,10 +374,10 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
         return "build-error", detail, build_time, cpu
 
     plusargs = listed_plusargs(runner, name, config, seed)
-    cycles, elapsed = clean
+    cycles, clean_cpu = clean
     if cycles is not None:
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
-    args = runner_args(work, max(600, int(20 * elapsed)))
+    args = runner_args(work, max(600, int(20 * clean_cpu)))
     (work / "logs").mkdir(exist_ok=True)
     _, _, _, passed, reason, run_time, _, run_cpu = runner.run_one(
         (name, config, seed, plusargs), args, pool)
@@ -386,9 +386,8 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
     cpu += run_cpu
     if passed:
         return "survived", "", total, cpu
-    if run_time >= args.timeout:
-        return ("timeout", f"no end within {args.timeout} s of wall clock, which is no kill",
-                total, cpu)
+    if reason.startswith("time-out"):
+        return "timeout", f"{reason}, which is no kill", total, cpu
     return "killed", reason, total, cpu
 
 
@@ -474,7 +473,7 @@ def run(args):
         note = f", {cycles} cycles" if cycles is not None else ""
         print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
               f"({elapsed:.1f} s, {cpu:.1f} CPU s{note})", flush=True)
-        return passed, (cycles, elapsed)
+        return passed, (cycles, cpu)
 
     # Threads mostly wait for slots of the pool, which is what limits the load
     try:

@@ -8,6 +8,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -75,6 +76,11 @@ TEST_FOLDER = ROOT / "dv" / "tests"
 # A test's dispatch process: its label, then the name it takes, up to the first line "end"
 DISPATCH_START = re.compile(r"^initial begin : run_(\w+)\s*$")
 DISPATCH_NAME = re.compile(r'^\s*if \(test_name == "(\w+)"\) begin\s*$')
+
+# A test stops at its limit of CPU seconds, so that a loaded machine with few cores does not
+# fail a test that an idle one passes. One that hangs without using the CPU is killed after
+# this many times the limit in wall time.
+WALL_FACTOR = 4
 
 # Files whose content decides whether a finished suite run is still current
 STAMP_FOLDERS = ["rtl", "dv", "lint"]
@@ -145,9 +151,11 @@ class JobServer:
             self.path.unlink(missing_ok=True)
 
 
-def run_measured(command, timeout=None, **options):
+def run_measured(command, timeout=None, cpu_limit=None, **options):
     """Run a command and return its exit code, the CPU seconds of it and its children, and
-    whether it was killed at the time-out."""
+    whether it was stopped at its CPU limit or killed at the time-out."""
+    if cpu_limit is not None:
+        command = ["sh", "-c", f'ulimit -S -t {cpu_limit} && exec "$@"', "sh"] + list(command)
     process = subprocess.Popen(command, **options)
     deadline = None if timeout is None else time.time() + timeout
     flags = 0 if timeout is None else os.WNOHANG
@@ -163,6 +171,7 @@ def run_measured(command, timeout=None, **options):
             continue
         time.sleep(0.05)
     process.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = timed_out or process.returncode == -signal.SIGXCPU
     return process.returncode, usage.ru_utime + usage.ru_stime, timed_out
 
 
@@ -385,15 +394,18 @@ def run_one(test, args, jobs):
     start = time.time()
     try:
         with open(log, "w") as handle:
-            code, cpu, timed_out = run_measured(command, timeout=args.timeout, cwd=logs,
-                                                stdout=handle, stderr=subprocess.STDOUT)
+            code, cpu, timed_out = run_measured(
+                command, timeout=WALL_FACTOR * args.timeout, cpu_limit=args.timeout, cwd=logs,
+                stdout=handle, stderr=subprocess.STDOUT)
     finally:
         jobs.release(token)
-    note = f"\nrun_tests: killed after {args.timeout} s\n" if timed_out else ""
-    if timed_out:
-        code = -1
-    text = log.read_text(errors="replace") + note
     elapsed = time.time() - start
+    if timed_out:
+        reason = f"time-out after {cpu:.0f} CPU s and {elapsed:.0f} s (limit {args.timeout} CPU s)"
+        with open(log, "a") as handle:
+            handle.write(f"\nrun_tests: {reason}\n")
+        return name, config, seed, False, reason, elapsed, [], cpu
+    text = log.read_text(errors="replace")
     if config in UNITS:
         summary = re.search(r"^(\d+) passed, (\d+) failed$", text, re.M)
         if summary and summary.group(2) == "0" and code == 0:
@@ -461,7 +473,7 @@ def main():
     parser.add_argument("--config", default="", help="run only this configuration")
     parser.add_argument("--build-only", action="store_true",
                         help="build the configurations of the selected tests and run none")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage and keep the data")
     args = parser.parse_args()

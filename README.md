@@ -138,6 +138,12 @@ and checks that each of those tests passes there. Each mutant is then built with
 sources and options except its own file, one object per generated file, so ccache serves
 every object that the mutant leaves unchanged. `--ids` and `--units` run part of the table.
 
+The time limits count CPU seconds, so that a busy machine with few cores does not time out a
+check that an idle one passes. A test stops at 900 CPU seconds (`--timeout` of the test
+runner), a mutant's test at 20 times the CPU seconds of its clean run and at least 600, and a
+proof at 300 CPU seconds (`FORMAL_TIMEOUT`). Each of them is also stopped after four times
+its limit in wall time, and a check stopped at a limit fails.
+
 Each build prints its verilate and compile CPU seconds and each test its run CPU seconds. The
 test runner ends with the CPU seconds of each build and of its test runs, the mutant run with
 those of its clean builds, clean runs, mutant builds and mutant runs, and `.ci/run` with the
