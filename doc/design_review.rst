@@ -251,6 +251,70 @@ cells in a behavioural memory, and worked the cases below through the rule.
        lane, W is the lane's width, and each serial access is one array access.
      - ``serial_stuck_sweep``, ``serial_same_direction``
 
+Review of the closure landings
+------------------------------
+
+After the first layout attempts, the landed RTL and its checks were read against the size,
+time and power-on aims of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Every collar was handed the whole 64-memory collar interface and its index, so at
+       full size each collar was a module of its own with ports for all 64 memories, about
+       11,000 cells, and Verilator built 64 collar classes.
+     - high
+     - One collar interface instance and one repair chain link per memory. Collars,
+       scheduler lanes and comparator lanes are parameterized by the memory kind, without
+       token weight and group, never by index.
+     - ``make synth`` at full size (cells of each collar kind, see the README), and every
+       top-level test
+   * - T2
+     - A 144-bit comparator lane held 4,926 flops in its queue, two retest holders and a
+       two-entry result store, and the block was 188,163 flops against about 110,000.
+     - high
+     - Each lane keeps 8 rows at its own width, shared by the failing vectors and, with
+       retest on, the retest count planes of at most two reads. The lane hold reaches the
+       sequencer one cycle sooner, and the context that every lane of a slot shares
+       travels in the slot delay line.
+     - ``make synth`` (flops per unit), ``diagnosis_campaign``, the retest and
+       ``lane_*`` tests, the lane queue and retest proofs of ``make formal``
+   * - T3
+     - ``.ci/run`` took 3,773 s at best on 8 cores, so a 2-core machine could not finish
+       within the landing limit.
+     - high
+     - Each testbench build compiles only the tests that run on it, the C++ compiler runs
+       through a cache in the build folder that the mutant builds share, and T1 cuts the
+       64-memory builds.
+     - ``.ci/run`` (figures and the state of the 2-core run in Known issues)
+   * - T4
+     - A single stuck cell in a serial memory ended the power-on sequence with the verdict
+       repairable unconfirmed, and a die at power-on has no software to confirm it.
+     - medium
+     - Two confirmation rounds in the power-on sequence (see Review of the power-on
+       confirmation).
+     - ``poweron_serial_stuck``, ``poweron_two_bits`` and the other ``poweron_*`` tests
+   * - T5
+     - Test files were named after the round that wrote them, and tests after review ids.
+     - low
+     - Tests regrouped into files by feature and renamed after what they test, with the
+       same configurations and seeds.
+     - the whole test list of ``make test``
+   * - T6
+     - ``make pnr`` had not passed: two parts were not routed, and the memory side took a
+       macro clock pin as the reference of its port budgets.
+     - medium
+     - Lay out the reworked RTL one or two parts at a time, with a flop clock pin as the
+       reference.
+     - not yet covered (see Known issues)
+
 Review of the power-on confirmation
 -----------------------------------
 

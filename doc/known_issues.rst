@@ -45,10 +45,18 @@ Design
        entries, two retest holders and two result-store entries. The lanes now keep 8 rows
        at their own width (one bit for a serial lane), shared by the queue and the retest
        counts, and take the context that all lanes of a slot share from the slot's delay
-       line. ``make synth`` has not been run on them yet. The 64 collars take 707,297
-       cells, about 11,000 cells and 270 flops per collar, so mostly combinational logic;
-       which part of the collar it is has not been analysed. The fail
-       arbiter is sized at the widest parallel lane (144 bits in the default build).
+       line. ``make synth`` has not yet given a netlist of the current RTL: a full-size run
+       started on it was still in Yosys when this version was committed. Counted by Yosys on
+       one lane of each kind (after ``proc``, ``opt``, ``memory`` and ``techmap``), a 144-bit
+       lane has 1,478 flop bits and the 64 lanes of the default table 43,384, which with the
+       other units at their last measured size puts the block near 106,000 flops. That is an
+       estimate, not a synthesis result. A collar, synthesized with the settings of ``make
+       synth`` on a table of one memory of each default kind, has 2,227 cells and 425 flops
+       at 144 bits (parallel) and 2,102 cells and 214 flops at 64 bits (serial). In the
+       full-size run the 64 collars took 707,297 cells, about 11,000 each, because each
+       collar was a module with ports for the requests and read data of all 64 memories.
+       The fail arbiter is sized at the widest parallel lane (144 bits in the default
+       build).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy

@@ -197,7 +197,9 @@ Known issues with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes | 6,940 s with the targets side by side while three layout parts ran (see Check times), 4,910 s in the run before. Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops (RTL before the eFuse image register stage); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
+| full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops on the RTL before the eFuse image register stage, the per-memory collar interface and the shared lane rows (a run on the current RTL has not reached its netlist yet, see Known issues); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
+| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collar 2,227 cells and 425 flops, 64-bit serial collar 2,102 cells and 214 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface). Measured with the flow and settings of `make synth` on a table of one memory of each default kind, not on the 64-memory run | `make synth` flow (`syn/synth.sh`) on an 8-memory table |
+| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. Summed over the default table: 43,384 in the 64 lanes (125,513 before). Counted by Yosys on one lane of each kind after `proc; opt; memory; techmap`, not by a full-size `make synth` (see Known issues) | Yosys on one lane per kind |
 | layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
 | layout | routed, no DRC, no negative slack at WC and BC | `rl_access`: 11,955 cells, every net routed, DRC 0, WC setup +636.4 ps and hold +70.3 ps, BC setup +1,341.9 ps and hold +7.6 ps. `rl_repair`: 9,413 cells, every net routed, DRC 0, WC setup +145.4 ps and hold +70.2 ps, BC setup +1,109.7 ps and hold +6.9 ps. `rl_bira`: 15,465 cells, every net routed, DRC 0, WC setup +429.7 ps and hold +68.3 ps, BC setup +1,306.2 ps and hold +5.8 ps. `rl_ora` and the memory side not routed (see Known issues) | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
