@@ -33,8 +33,11 @@ Configurations
 
 The top-level tests are tasks in ``dv/tests``, one file for each feature, with the helpers
 that several files use in the ``*_common.svh`` files. Each test file dispatches its own tests
-by the name given with ``+TEST``. You add a test file with one include line in
-``dv/tests/tb_tests.sv``.
+by the name given with ``+TEST``, one ``initial`` process per test that starts with
+``initial begin : run_<test>`` and ends with a line ``end``. You add a test file with one
+include line in ``dv/tests/tb_tests.sv``. A build holds the dispatch processes of only the
+tests that the test list runs on its configuration, because the inlined test tasks make up
+most of its C++, so another test name is an unknown test on that build.
 
 Each row of ``dv/tests/test_list.txt`` names a test, a configuration and a seed, and can add
 plusargs. A configuration is one Verilator build. Every top-level configuration uses the
