@@ -23,8 +23,10 @@ MAX_WAIVED = 2
 KEYS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Mutant builds: one object per generated file, so that the compiler cache reuses every
-# object that the mutant leaves unchanged
-VERILATOR_FLAGS = ["--output-groups", "0"]
+# object that the mutant leaves unchanged. The DFG optimizer is off because it numbers its
+# temporaries across the whole design, so that a one-line change would renumber them in every
+# generated file and in the precompiled header, and no object would come from the cache.
+VERILATOR_FLAGS = ["--output-groups", "0", "-fno-dfg"]
 
 # Mutant watchdog: a multiple of the clean run's cycle count, with a floor
 WATCHDOG_FACTOR = 4
