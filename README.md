@@ -102,7 +102,8 @@ a define that clears one of the feature parameters.
 
 The checks need Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and ABC,
 and ccache. CI runs `bash .ci/run`, which installs the system packages it uses and then runs
-the targets of the check command, printing the time of each, and fails if any target fails:
+the targets of the check command, printing the time and CPU seconds of each, and fails if
+any target fails:
 
 ```
 make lint elab test coverage formal mutants
@@ -136,7 +137,10 @@ empty home folder, and a later run compiles only what has changed. The mutant ru
 configuration that its rows name once without a mutant, with the tests that those rows name,
 and checks that each of those tests passes there. Each mutant is then built with the same
 sources and options except its own file, one object per generated file, so ccache serves
-every object that the mutant leaves unchanged. `--ids` and `--units` run part of the table.
+every object that the mutant leaves unchanged. Mutant builds turn off Verilator's DFG
+optimizer (`-fno-dfg`), which numbers its temporaries across the whole design, because with
+it a one-line change renumbers them in every generated file and no object is reused.
+`--ids` and `--units` run part of the table.
 
 The time limits count CPU seconds, so that a busy machine with few cores does not time out a
 check that an idle one passes. A test stops at 900 CPU seconds (`--timeout` of the test
