@@ -14,30 +14,41 @@ Design
 
    * - Issue
      - Reason
-   * - Serial memories need a confirmation run
+   * - Serial repairs are confirmed by a rerun
      - The serial location rule locates one faulty cell per word (see Fault location in the
        specification). Two faulty bits in one word, intra-word coupling faults and
        intermittent cells can leave failures that the analysis does not see, or locate a
        good bit. A memory with any suspect read therefore gets the verdict repairable
        unconfirmed (6), and almost every failing serial memory gets it, because the later
-       positions of a locating pass are suspect. The repair is confirmed only by applying it
-       and running the memory again. The power-on sequence does not run that confirmation
-       itself, so after power-on you must run the groups of memories with verdict 6 again
-       (the merged repair is already applied). ``poweron_confirm`` and
-       ``poweron_confirm_wrong`` test that procedure, the second with two faulty bits in one
-       word, where the confirmation run fails as the model predicts.
+       positions of a locating pass are suspect. The power-on sequence confirms such
+       repairs itself in two rounds of a rerun and a merged apply (see Power-on sequence in
+       the specification), so a single stuck cell and two faulty bits in one word end
+       repairable at ``done``. A memory that needs a third round, or that a run started by
+       software leaves unconfirmed, still needs its group run again after the merged apply.
+       ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
+       two faulty bits in one word.
+   * - Confirmation rounds can flag good spares
+     - A fault that the serial location rule places at a good bit (for example a transition
+       fault whose own target value is the value it cannot leave, located at the first
+       corrupted bit after it) fails again in the next power-on confirmation round, on the
+       line of the spare that the analysis put on the good bit. That spare is flagged
+       defective and its line moves to another spare, so two rounds can flag both spare
+       columns and end the memory unrepairable where one spare column on the faulty bit
+       would repair it. The flags go into the merged image and keep those good spares off
+       at the next power-on. The rounds are kept as specified because their only other
+       source of information is the same mislocation. ``poweron_mislocated_flags`` checks
+       the flags and spares of this case against the model.
    * - Size of the block
-     - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
+     - At full size the block synthesized to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
-       The comparator lanes hold 125,513 flops, 4,926 in a 144-bit lane: each lane stores
-       its failing vectors at its own width (one bit for a serial lane) in 12 queue entries
-       (9 reads in flight plus the hold level of 3), two retest holders and two
-       result-store entries, with a 3-bit retest count per bit. The 64 collars take 707,297
+       The comparator lanes held 125,513 flops then, 4,926 in a 144-bit lane with 12 queue
+       entries, two retest holders and two result-store entries. The lanes now keep 8 rows
+       at their own width (one bit for a serial lane), shared by the queue and the retest
+       counts, and take the context that all lanes of a slot share from the slot's delay
+       line. ``make synth`` has not been run on them yet. The 64 collars take 707,297
        cells, about 11,000 cells and 270 flops per collar, so mostly combinational logic;
        which part of the collar it is has not been analysed. The fail
-       arbiter is sized at the widest parallel lane (144 bits in the default build). Cutting
-       the lanes further needs an architecture change, such as sharing the retest holders
-       with the result store.
+       arbiter is sized at the widest parallel lane (144 bits in the default build).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy
@@ -120,10 +131,12 @@ Checks not yet run or not yet passing
      - Two proofs of ``make formal`` are bounded (see Formal proofs in Verification): per-key
        conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
        at scheduler level for 30 cycles. The other proofs are unbounded.
-   * - Lane queue proof with retest on
-     - The retest proof covers one parallel lane of width 2 with a retest count of 1 or 2.
-       Serial lanes, wider lanes and retest counts of 3 to 7 are checked by the bound
-       checker in simulation only.
+   * - Lane queue proofs
+     - The queue and retest proofs cover one parallel lane of width 2, the retest proof with
+       a retest count of 1 or 2. Serial lanes, wider lanes and retest counts of 3 to 7 are
+       checked by the bound checker in simulation only. That the queue offers each read with
+       its fields intact and in order is proved, and checked in simulation only through the
+       records that the model predicts.
    * - Coverage of the 64-memory builds
      - The ``many`` and ``default`` testbench builds run without coverage instrumentation,
        because instrumented they come to about 370 MB of C++ each, which does not compile

@@ -128,8 +128,9 @@ Invariants
      - ``rl_ora_log_checker``, ``rl_ora_checker``, ``log_readout_timing``,
        ``log_wordline_hold``, ``log_merge_pop_race``, ``log_stuck_column_overflow``,
        ``log_pop_same_cycle``, ``log_repeat_saturate``, ``log_hold_release``,
-       ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, unit test
-       ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and ``rl_ora_retest``
+       ``log_hold_timeout``, ``log_hold_timeout_stream``, ``log_hold_space``, the ``lane_``
+       tests, unit test ``ora_log``, proofs ``rl_ora_log``, ``rl_ora_queue`` and
+       ``rl_ora_retest``
    * - Running groups never exceed the power budget
      - ``rl_sched_checker``, ``admit_budget_eight``, ``admit_budget_random``, proof
        ``rl_sched_budget`` ``budget``
@@ -148,13 +149,13 @@ Corner cases and bad input
    * - Case
      - Tests
    * - A double read at the last address in down order
-     - ``dr_last_down``
+     - ``dr_last_down``, and with retest ``lane_last_address_retest``
    * - A 4-word memory grouped with a 16K-word one
      - ``group_depth_mix`` and ``test_time`` on ``corner``
    * - Fail-log overflow under a stuck column
      - ``log_stuck_column_overflow``
    * - A fault that fails only on retest
-     - ``retest_only``
+     - ``retest_only``, ``lane_retest_only_lanes``
    * - A fuse image with a CRC error merged with new repairs
      - No single test. ``apply_status`` loads an image that fails its CRC and then applies
        the fuse repairs alone, and ``autostart_merge`` merges new repairs in a power-on
@@ -315,6 +316,60 @@ ones, and no key may hold more than its prediction.
        the reads that the memory was given before the abort, counted at its SRAM port.
        Retest is off, because the specification did not yet say what a stop does to
        retests not yet sent when the test was written.
+
+Comparator lanes
+~~~~~~~~~~~~~~~~
+
+The ``lane_`` tests load the comparator lanes as hard as the specification allows and check
+every run against the model: the log as a multiset with repeat counts and retest classes,
+``DROP_COUNT``, the balance of observations, the overflow flags, pass/fail flags and
+verdicts. They also compare the reads at each SRAM port, retest reads included, with the
+reads that the model makes, so a retest sent to a lane that passed, or one too many or too
+few, is caught even when it changes no record. A cell that inverts every read (an
+intermittent cell that always fires) makes a lane fail the same reads on every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``lane_group_flood``
+     - Every lane of each group of two or more memories fails the reads of the first steps
+       of every up and down element together, with stuck wordlines and stuck columns on top.
+       DiagRSMarch, March C- and a double-read microcode, retest 0, 1 and 7, both policies,
+       the stream stalled at random or the log read only after the run. Exact match where
+       nothing may drop, balance where the log overflows.
+   * - ``lane_double_read_split``
+     - Intermittent and deceptive read-destructive cells give double reads whose first read
+       fails and second passes, and the reverse, on parallel and serial lanes, with retest
+       1 to 7, so that the retests of a first read come after its second read.
+   * - ``lane_retest_only_lanes``
+     - Words that fail every read in one bit beside rarely failing cells, at addresses shared
+       by the lanes of a group, so that several lanes hold retest-only bits at one step, and
+       at addresses where only one lane fails and the others must not be retested.
+   * - ``lane_last_address_retest``
+     - Failing, deceptive and intermittent cells at address 0 and at the last address of
+       every lane, down elements of every scheme ending with a double read, retest 1 to 7.
+       On ``corner`` the 4-word memory shares its group with the 16K-word one.
+   * - ``lane_wide_back_to_back``
+     - The 144-bit memory alone in its group fails every bit of every read, up to eight
+       reads per step across element boundaries, beside a serial memory that fails every
+       read. Retest 0, 1 and 7, the stream ready, stalled at random or read at the end.
+       The configurations have no 144-bit memory with a column-mux factor of 8, so the
+       4-word 144-bit memory of ``mixed`` (factor 1) stands in for it.
+   * - ``lane_stop_retest``
+     - ``ABORT`` a few cycles after a chosen failing read, and ``WATCHDOG`` set to the time of
+       a failing read, with retest 1 to 7. The records of each memory must equal the model's
+       prediction for the reads it was given at its SRAM port, each failing read classified
+       over the retests it received. A memory stopped short of its last read must be
+       incomplete. The test fails unless both stops cut reads short of their retests.
+   * - ``lane_conservation``
+     - Two runs into a log that is read only afterwards, so that the second merges into the
+       first, with retest 0 to 7, both policies and a stalled, random or unused stream.
+       ``LOG_COUNT`` after the runs must equal the records then read, ``DROP_COUNT`` must
+       never fall, and the observations handed over must equal the logged records, their
+       repeat counts and ``DROP_COUNT``.
 
 Units and features
 ~~~~~~~~~~~~~~~~~~
@@ -513,29 +568,32 @@ Proofs and depths
        FIFO, in the pipeline and dropped, through merges, saturation and pops.
      - smtbmc, bounded, depth 11
    * - ``rl_ora_queue`` ``prove``
-     - One parallel comparator lane of width 2 with retest off and its full lane queue.
-     - Every failing read enters the queue exactly once, none is dropped while reads stop
-       within the hold latency, and each leaves in order with its mismatch vector and
-       address.
-     - smtbmc k-induction of depth 24, unbounded
+     - One parallel comparator lane of width 2 with retest off, its 8 queue rows and an
+       arbiter that holds up to 4 taken reads.
+     - Every failing read enters the queue exactly once, none finds it full while reads
+       stop within the hold latency, nothing else enters, and each leaves in order with its
+       mismatch vector, address, element, operation, background and second-read flag.
+     - smtbmc k-induction of depth 12, unbounded
    * - ``rl_ora_retest`` ``prove``
      - One parallel comparator lane of width 2 with retest on, a retest count of 1 or 2
        chosen by the solver and held for the trace, single and double reads, stop at any
-       cycle and any arbiter.
-     - Every failing read enters its holder once, merges each of its retest results into
-       its own holder, and enters the queue exactly once, in the cycle of its last retest
-       result or, after a stop, when a new read takes its holder or its slot is quiet.
-       Nothing else enters the queue. A read leaves the queue in order with its address,
-       element, operation, background, second-read flag, failing bits, read vector,
-       retest count and per-bit failing retest counts intact. No push meets a full queue
-       or a full result store while reads and retests stop within the hold latency.
+       cycle and an arbiter that holds up to 4 taken reads.
+     - Every failing read takes a queue entry once and counts each of its retest results
+       in its own entry. The entry is complete exactly once, in the cycle of its last
+       retest result or, after a stop, once its slot is quiet, and nothing else completes.
+       Retests come only for an open read, and no new read meets an open read of its own
+       side. Only complete entries are offered, in order, each with its address, element,
+       operation, background, second-read flag, read vector, retest count and per-bit
+       failing retest counts intact. No read finds the queue full while first reads stop
+       within the hold latency.
      - smtbmc k-induction of depth 12, unbounded
    * - ``rl_completion`` ``prove``
      - Command executor with a watchdog of up to 3 cycles and run and repair sides that end
        within 3 cycles of their stop or start.
      - A running command ends within the watchdog plus the drain plus one cycle, aborted
        or not. While commands are outstanding one completes at least every 8 cycles.
-       Every accepted command posts exactly one completion record, in order, and the
+       Every accepted command and power-on step posts exactly one completion record, in
+       order (the confirmation steps, which wait outside the queue, included), and the
        status FIFO never overflows.
      - smtbmc k-induction of depth 12, unbounded
    * - ``rl_reject`` ``prove``
@@ -548,23 +606,24 @@ Proofs and depths
 
 The harness rules are those of the neighbouring units: configuration registers hold still
 while a run is busy (the lock of the register file), a sequencer steps its positions in
-order and stalls at will, reads stop three cycles after a lane raises its hold (the slot
-hold register, the sequencer operation register and the lane request register), and the
-arbiter takes only what a lane offers and frees what it took. The completion proof also
-asserts the order of the commands in the executor queue (sequence number, opcode and source
-of every waiting entry and of the running command), because the k-induction needs these
-invariants to close. They are proved together with the properties and are never assumed.
+order and stalls at will, reads stop two cycles after a lane raises its hold (the sequencer
+operation register and the lane request register), and the arbiter takes only what a lane
+offers and frees what it took. The completion proof also asserts the order of the commands
+in the executor queue (sequence number, opcode and source of every waiting entry and of the
+running command), because the k-induction needs these invariants to close. They are proved together with the properties and are never assumed.
 The retest proof plays the sequencer as seen from one lane. After a read, or after the
 second read of a double read, nothing is sent until its results are known. A group whose
 reads all passed sends its next read 3 cycles after its last compare at the earliest. A
 failing group sends its first retest 4 cycles after that compare (the slot result
 register, the retest counter, the sequencer operation register and the lane request
 register). The retests of the first read go before those of the second, only to a read
-that failed in this lane, and any of them may be delayed. A stop drops the retests not yet
-sent. A new run starts only when the lane is idle, and the slot is reported quiet only
-after its run has ended and its last read has reached the compare. The harness keeps its
-own holders and counts as the reference and asserts the holder, queue and result-store
-state of the lane against them, because the k-induction needs these invariants to close.
+that failed in this lane, and any of them may be delayed. A lane hold stops only the first
+read of a group, never a retest or a second read. A stop drops the retests not yet sent. A
+new run starts only when no read of the lane is open or in flight, and the slot is reported
+quiet only after its run has ended and its last read has reached the compare. The harness
+keeps its own open reads, counts and queue order as the reference and asserts the entries,
+pointers and rows of the lane against them, because the k-induction needs these invariants
+to close.
 
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,10 +642,12 @@ Assertions in simulation
      - Unique keys, occupancy, observation conservation through the log and through
        readout, drops counted and flagged
    * - ``rl_ora_checker``
-     - No push into a full lane queue or retest result store, at most two failing reads of a
-       lane outside its queue and none when the lane is idle, a read queued exactly at its
-       last retest result and never at an earlier one, conservation of failing bits from
-       the comparators to the log
+     - No failing read without a lane queue row, at most two failing reads of a lane not yet
+       complete and none when the lane is idle, a read complete at its compare with retest
+       off, exactly at its last retest result with retest on and never at an earlier one,
+       retest results only for an open read, a retest count and a run start only on idle
+       lanes, one slot per lane while its reads are in flight, conservation of failing bits
+       from the comparators to the log
    * - ``rl_access_checker``
      - APB transfers end within their bound, malformed command writes are rejected and
        never queued, runs end within the watchdog and the stop time, one completion record

@@ -60,11 +60,26 @@ package rl_pkg;
   localparam int COLLAR_LAT = 4;  // lane request to collar read data
   localparam int ISSUE_TO_DATA = SEQ_TO_LANE + COLLAR_LAT;
   localparam int CMP_LAT = ISSUE_TO_DATA + 1;  // slot op to registered compare result
-  localparam int LANE_QUEUE_DEPTH = 12;
+
+  // Lane queue rows. A read is written into a row when its data arrive and counted one
+  // cycle later, with its registered compare. The hold decision of a cycle also counts a
+  // failing read arriving in that cycle. After it, 6 reads can still arrive: the 4 between
+  // the sequencer operation register and the collar read data, and 2 that the slot issues
+  // while lane_hold and the operation register pass the decision on. Holding at 2 rows
+  // therefore needs 8 rows.
+  localparam int LANE_HOLD_WINDOW = ISSUE_TO_DATA + 1;
+  localparam int LANE_HOLD_LEVEL = 2;
+  localparam int LANE_QUEUE_ROWS = LANE_HOLD_WINDOW + LANE_HOLD_LEVEL;
 
   // Queues of the access unit
   localparam int CMD_QUEUE_DEPTH = 4;
   localparam int STATUS_DEPTH = CMD_QUEUE_DEPTH + 1;
+
+  // Power-on confirmation rounds, a run and a merged apply each. Their records have
+  // completion-status entries of their own beside the STATUS_DEPTH entries of commands.
+  localparam int POWER_ON_ROUNDS = 2;
+  localparam int CONFIRM_STEPS = 2 * POWER_ON_ROUNDS;
+  localparam int STATUS_FIFO_DEPTH = STATUS_DEPTH + CONFIRM_STEPS;
 
   // APB and bus widths
   localparam int APB_ADDR_W = 12;
@@ -426,6 +441,7 @@ package rl_pkg;
     ST_OK            = 8'h00,
     ST_ABORTED       = 8'h01,
     ST_TIMEOUT       = 8'h02,
+    ST_SKIPPED       = 8'h03,
     ST_FUSE_CRC      = 8'h10,
     ST_FUSE_HEADER   = 8'h11,
     ST_FUSE_RANGE    = 8'h12,
