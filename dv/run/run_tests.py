@@ -251,8 +251,14 @@ def select_tests(names, folder):
     which takes most of the C++ out of a build that runs few tests. The left-out lines are
     blanked, so line numbers stay as in the sources. Return the problems found."""
     folder.mkdir(parents=True, exist_ok=True)
+    sources = sorted(TEST_FOLDER.glob("*.sv*"))
+
+    # Remove copies of files that are gone, so that an include of one still fails
+    for stale in set(folder.iterdir()) - {folder / path.name for path in sources}:
+        stale.unlink()
+
     kept = {}
-    for path in sorted(TEST_FOLDER.glob("*.sv*")):
+    for path in sources:
         lines = path.read_text().splitlines(keepends=True)
         index = 0
         while index < len(lines):
