@@ -36,8 +36,11 @@ Design
        columns and end the memory unrepairable where one spare column on the faulty bit
        would repair it. The flags go into the merged image and keep those good spares off
        at the next power-on. The rounds are kept as specified because their only other
-       source of information is the same mislocation. ``poweron_mislocated_flags`` checks
-       the flags and spares of this case against the model.
+       source of information is the same mislocation. The case was found by reasoning over
+       the location rule. ``poweron_mislocated_flags`` is to check it against the model, and
+       with its present faults (transition faults in one bit column of the 128 x 16 serial
+       memory) the model and the design both locate the faults without flagging a spare,
+       so that test does not reach the case yet.
    * - Size of the block
      - At full size the block synthesizes to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.

@@ -14,6 +14,7 @@ function automatic int smoke_serial_memory();
 endfunction
 
 bit smoke_watch_stop;
+int smoke_partner = -1;
 
 // Cycles from the start of each apply to its record, against the bound of the specification
 task automatic smoke_watch_applies();
@@ -58,7 +59,7 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   while (!dut.u_access.confirm_run && !done && cycle < limit) @(posedge clk);
   autostart = 1'b0;
   check(dut.u_access.confirm_run, "no confirmation run started");
-  for (int m = 0; m < NUM_MEM; m++) rdata_flip[m] = '0;
+  if (smoke_partner >= 0) tb_fault_pkg::fault_clear_memory(smoke_partner);
   wait_cycles(200);
   if (abort_in_confirmation) begin
     note("abort during the confirmation run");
@@ -124,23 +125,30 @@ task automatic test_poweron_smoke();
   memory = smoke_serial_memory();
   check(memory >= 0, "no serial memory with three rows and four bits");
   if (memory < 0) return;
-  group   = int'(MEM_TABLE[memory].group);
+  group = int'(MEM_TABLE[memory].group);
+  tb_fault_pkg::fault_clear();
 
-  // Another memory of the group fails three bits of every read in the power-on run only
+  // Another memory of the group has five stuck cells, each in its own row and bit, so it is
+  // unrepairable in the power-on run. The cells are taken away before round 1.
   partner = -1;
   for (int m = 0; m < NUM_MEM; m++) begin
-    if (m != memory && int'(MEM_TABLE[m].group) == group && MEM_TABLE[m].width >= 3) partner = m;
+    if (m != memory && int'(MEM_TABLE[m].group) == group && MEM_TABLE[m].width >= 7 &&
+        (MEM_TABLE[m].depth >> MEM_TABLE[m].mux_log2) >= 5) begin
+      partner = m;
+    end
   end
+  smoke_partner = partner;
   if (partner >= 0) begin
-    rdata_flip[partner] = DATA_W'(3'b111);
-    note($sformatf("memory %0d fails bits 0 to 2 of every read until round 1", partner));
+    for (int k = 0; k < 5; k++) begin
+      model_stuck(partner, k << MEM_TABLE[partner].mux_log2, 1 + k, 1'b1);
+    end
+    note($sformatf("memory %0d: five stuck cells until round 1", partner));
   end
   fuse_program(memories, repairs);
 
   // Place one stuck cell away from the entry and exit bits
   address   = $urandom_range(int'(MEM_TABLE[memory].depth) - 1);
   bit_index = 1 + $urandom_range(int'(MEM_TABLE[memory].width) - 3);
-  tb_fault_pkg::fault_clear();
   model_stuck(memory, address, bit_index, 1'(test_seed));
   note($sformatf(
        "memory %0d address %0d: stuck-at-%0d at bit %0d", memory, address, test_seed % 2, bit_index
@@ -167,6 +175,7 @@ task automatic test_poweron_smoke();
         "memory %0d: verdict %0d after the run", memory, mem_verdict[memory]));
 
   // An abort in the confirmation run ends every step left
+  smoke_partner = -1;
   smoke_power_on(1'b1);
   smoke_expect_steps('{ST_OK, ST_OK, ST_OK, ST_OK, ST_ABORTED, ST_ABORTED, ST_ABORTED, ST_ABORTED});
   pop_completion(entry);
