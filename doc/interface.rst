@@ -1119,9 +1119,8 @@ columns left, or a column with more failing rows than spare rows left), keeps up
 further failing cells per memory, and allocates the remaining spares when the memory's
 group ends by trying every assignment. When several assignments cover the stored cells
 (for example a spare row or a spare column for a single cell), which one is taken is free.
-A failure on a line served by an active spare marks
-that spare defective, and the line is moved to another free spare of the same kind or the
-memory is unrepairable. When the failing cell lies on both an active spare row and an
+A failure on a line served by an active spare marks that spare defective, and the line is
+moved to another free spare of the same kind or the memory is unrepairable. When the failing cell lies on both an active spare row and an
 active spare column, the spare row is taken as defective. A read with three or more
 failing bits takes a spare row and never marks an active spare column defective. More than
 eight uncovered failing cells make the memory unrepairable.
@@ -1563,7 +1562,7 @@ exercises the case, where there is one.
        after it
      - The confirmation steps run or are left out first, in sequence order
      - Power-on sequence
-     -
+     - ``poweron_command_confirm``, ``poweron_smoke``
    * - ``SOFT_RESET`` or ``CLEAR_LOG`` written while a command runs
      - Queued, runs after the commands ahead of it
      - Commands
@@ -1608,12 +1607,12 @@ exercises the case, where there is one.
      - The running step and the steps left, confirmation steps included, post
        ``ABORTED``
      - Power-on sequence
-     - ``meet_abort_power_on``
+     - ``meet_abort_power_on``, ``poweron_abort_confirm``, ``poweron_abort_early``
    * - ``ABORT`` in the cycle a confirmation step is decided
      - The step posts ``ABORTED`` and does not run, as a queued command popped in that
        cycle
      - Power-on sequence
-     -
+     - ``poweron_abort_decide``
    * - ``ABORT`` while the groups hold on a full log
      - The run ends once its reads in flight are logged, or dropped after ``HOLD_TIMEOUT``
      - Commands, Fail records
