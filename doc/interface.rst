@@ -1120,10 +1120,11 @@ further failing cells per memory, and allocates the remaining spares when the me
 group ends by trying every assignment. When several assignments cover the stored cells
 (for example a spare row or a spare column for a single cell), which one is taken is free.
 A failure on a line served by an active spare marks that spare defective, and the line is
-moved to another free spare of the same kind or the memory is unrepairable. When the failing cell lies on both an active spare row and an
-active spare column, the spare row is taken as defective. A read with three or more
-failing bits takes a spare row and never marks an active spare column defective. More than
-eight uncovered failing cells make the memory unrepairable.
+moved to another free spare of the same kind or the memory is unrepairable. When the
+failing cell lies on both an active spare row and an active spare column, the spare row is
+taken as defective. A read with three or more failing bits takes a spare row and never
+marks an active spare column defective. More than eight uncovered failing cells make the
+memory unrepairable.
 
 The must-repair rule counts only failing cells that no allocated spare covers, and it is
 applied to each failing read before that read's cells are counted against the eight-cell
