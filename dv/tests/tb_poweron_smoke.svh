@@ -13,7 +13,30 @@ function automatic int smoke_serial_memory();
   return -1;
 endfunction
 
-// Power on with autostart and the log streamed, and run a task once a confirmation run starts
+bit smoke_watch_stop;
+int smoke_partner = -1;
+
+// Cycles from the start of each apply to its record, against the bound of the specification
+task automatic smoke_watch_applies();
+  int unsigned bound;
+  int unsigned started;
+  bound = 2 * NUM_MEM * 56 + NUM_MEM + 10;
+`ifndef RL_NETLIST
+  while (!smoke_watch_stop) begin
+    @(posedge clk);
+    if (dut.u_access.u_cmd_exec.repair_apply) begin
+      started = cycle;
+      while (!dut.u_access.u_cmd_exec.repair_done && !smoke_watch_stop) @(posedge clk);
+      note($sformatf("apply took %0d cycles, bound %0d", cycle - started, bound));
+      check(cycle - started <= bound, $sformatf(
+            "apply took %0d cycles, past the bound of %0d", cycle - started, bound));
+    end
+  end
+`endif
+endtask
+
+// Power on with autostart and the log streamed, and write a command or ABORT once a
+// confirmation run starts
 task automatic smoke_power_on(input bit abort_in_confirmation);
   longint unsigned limit;
   bit error;
@@ -21,6 +44,10 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   check(1'b0, "the power-on smoke test probes the RTL");
   return;
 `else
+  smoke_watch_stop = 1'b0;
+  fork
+    smoke_watch_applies();
+  join_none
   sink.clear();
   sink.set_ready();
   autostart = 1'b1;
@@ -32,6 +59,7 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   while (!dut.u_access.confirm_run && !done && cycle < limit) @(posedge clk);
   autostart = 1'b0;
   check(dut.u_access.confirm_run, "no confirmation run started");
+  if (smoke_partner >= 0) tb_fault_pkg::fault_clear_memory(smoke_partner);
   wait_cycles(200);
   if (abort_in_confirmation) begin
     note("abort during the confirmation run");
@@ -43,6 +71,8 @@ task automatic smoke_power_on(input bit abort_in_confirmation);
   end
   while (!done && cycle < limit) wait_cycles(500);
   check(done, "power-on sequence did not finish");
+  smoke_watch_stop = 1'b1;
+  wait_cycles(2);
 `endif
 endtask
 
@@ -90,17 +120,35 @@ task automatic test_poweron_smoke();
   int group;
   int address;
   int bit_index;
+  int partner;
   if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
   memory = smoke_serial_memory();
   check(memory >= 0, "no serial memory with three rows and four bits");
   if (memory < 0) return;
   group = int'(MEM_TABLE[memory].group);
+  tb_fault_pkg::fault_clear();
+
+  // Another memory of the group has five stuck cells, each in its own row and bit, so it is
+  // unrepairable in the power-on run. The cells are taken away before round 1.
+  partner = -1;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    if (m != memory && int'(MEM_TABLE[m].group) == group && MEM_TABLE[m].width >= 7 &&
+        (MEM_TABLE[m].depth >> MEM_TABLE[m].mux_log2) >= 5) begin
+      partner = m;
+    end
+  end
+  smoke_partner = partner;
+  if (partner >= 0) begin
+    for (int k = 0; k < 5; k++) begin
+      model_stuck(partner, k << MEM_TABLE[partner].mux_log2, 1 + k, 1'b1);
+    end
+    note($sformatf("memory %0d: five stuck cells until round 1", partner));
+  end
   fuse_program(memories, repairs);
 
   // Place one stuck cell away from the entry and exit bits
   address   = $urandom_range(int'(MEM_TABLE[memory].depth) - 1);
   bit_index = 1 + $urandom_range(int'(MEM_TABLE[memory].width) - 3);
-  tb_fault_pkg::fault_clear();
   model_stuck(memory, address, bit_index, 1'(test_seed));
   note($sformatf(
        "memory %0d address %0d: stuck-at-%0d at bit %0d", memory, address, test_seed % 2, bit_index
@@ -113,7 +161,8 @@ task automatic test_poweron_smoke();
   read_verdicts(verdicts);
   for (int m = 0; m < NUM_MEM; m++) begin
     logic [2:0] expected;
-    expected = (m == memory) ? VERDICT_REPAIRABLE : VERDICT_PASS;
+    expected = (m == memory) ? VERDICT_REPAIRABLE :
+        (m == partner) ? VERDICT_UNREPAIRABLE : VERDICT_PASS;
     check(verdict_of(verdicts, m) == expected && mem_verdict[m] == expected, $sformatf(
           "memory %0d: verdict %0d at done, expected %0d", m, verdict_of(verdicts, m), expected));
   end
@@ -126,6 +175,7 @@ task automatic test_poweron_smoke();
         "memory %0d: verdict %0d after the run", memory, mem_verdict[memory]));
 
   // An abort in the confirmation run ends every step left
+  smoke_partner = -1;
   smoke_power_on(1'b1);
   smoke_expect_steps('{ST_OK, ST_OK, ST_OK, ST_OK, ST_ABORTED, ST_ABORTED, ST_ABORTED, ST_ABORTED});
   pop_completion(entry);
