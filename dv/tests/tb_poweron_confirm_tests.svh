@@ -393,16 +393,19 @@ task automatic poweron_check_applies(input string tag, input int applies);
   for (int a = 0; a < applies && a < poweron_apply_fall.size(); a++) begin
     for (int m = 0; m < NUM_MEM; m++) begin
       poweron_check_word(poweron_pins[a][m], model_ref.applied[a][m], m, $sformatf(
-                         "%s, apply %0d", tag, a));
+                         "%s, apply %0d", tag, a),
+                         a == 0 || a > model_ref.power_runs ? 0 : model_ref.run_verdict[a-1][m]);
     end
   end
 endtask
 
+// The spares of a memory that its last analysis found unrepairable are not specified
 task automatic poweron_check_word(input tb_model_pkg::spare_word_t seen,
                                   input tb_model_pkg::spare_word_t want, input int memory,
-                                  input string tag);
+                                  input string tag, input int verdict = -1);
   bit alternative;
-  if (model_ref.verdict[memory] == tb_model_pkg::VERDICT_UNREPAIRABLE) begin
+  if (verdict < 0) verdict = model_ref.verdict[memory];
+  if (verdict == tb_model_pkg::VERDICT_UNREPAIRABLE) begin
     note($sformatf(
          "%s: memory %0d is unrepairable, its spares%s are not compared",
          tag,
