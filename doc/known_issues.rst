@@ -40,7 +40,8 @@ Design
        the location rule. ``poweron_mislocated_flags`` is to check it against the model, and
        with its present faults (transition faults in one bit column of the 128 x 16 serial
        memory) the model and the design both locate the faults without flagging a spare,
-       so that test does not reach the case yet.
+       so that test does not reach the case yet. It fails on that precondition and is listed as a
+       known failure of ``make test``.
    * - Size of the block
      - At full size the block synthesized to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
