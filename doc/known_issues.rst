@@ -96,6 +96,12 @@ Design
        acknowledge still high when the next request starts is taken for that request, so
        the eFuse array must give ``fuse_ack`` as a one-cycle pulse, as the specification
        requires.
+   * - Verdict of a memory that finished before a stop
+     - When an abort or the watchdog stops a run after a memory has made all of its reads,
+       the specification does not say whether that memory reads incomplete or its full
+       verdict, so ``lane_stop_retest`` accepts both. The failing bits that the comparators
+       hand to the log are not readable in any register, so the conservation check of
+       ``lane_conservation`` takes that side from the model.
 
 Checks not yet run or not yet passing
 -------------------------------------
