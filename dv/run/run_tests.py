@@ -38,6 +38,10 @@ SMALL_OUTPUT_GROUPS = 4
 # the compile of the large generated functions short
 MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+# Builds started ahead of the others: many runs the longest test (the repair campaign) and
+# mixed runs most of the tests
+LEADING_BUILDS = ["many", "mixed"]
+
 # Coverage collected by the coverage builds: lines, branches and the named cover points
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
@@ -503,10 +507,12 @@ def main():
     stamp.unlink(missing_ok=True)
     digest = input_digest(args) if args.coverage and whole_suite else ""
 
-    # Build every configuration at once, the largest first and among those the one with the
-    # most tests, and start its tests as soon as it is built
+    # Build every configuration at once and start its tests as soon as it is built. The
+    # builds that lead take their job slots first, the others follow by their number of tests.
     test_count = {c: sum(1 for t in tests if t[1] == c) for c in {t[1] for t in tests}}
-    configs = sorted(test_count, key=lambda c: (-OUTPUT_GROUPS.get(c, 0), -test_count[c], c))
+    configs = sorted(test_count, key=lambda c: (
+        LEADING_BUILDS.index(c) if c in LEADING_BUILDS else len(LEADING_BUILDS),
+        -test_count[c], c))
     jobs = JobServer(args.build_dir, max(1, args.jobs))
     slots = f"{args.jobs} job slots" if jobs.owned else "the caller's job slots"
     print(f"building {', '.join(configs)} with {slots}"
