@@ -162,7 +162,10 @@ Checks not yet run or not yet passing
        mutants`` 6,331 s). In the third, each testbench build compiles only the tests that
        run on it, ccache reuses the objects that a mutant leaves unchanged, and the collars
        are parameterized by memory kind instead of index. A whole ``.ci/run`` with it has
-       not been measured yet.
+       not been measured yet. The longest test, ``repair_campaign`` on the ``many`` build,
+       used 284 CPU s for its first 23 of about 88 iterations in ``make test`` (its runner
+       with ``--config many``, on a loaded machine), which puts it near the limit of 900 CPU s
+       per test.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence
