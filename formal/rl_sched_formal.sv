@@ -4,16 +4,17 @@ module rl_sched_formal
   import rl_pkg::*;
 #(
     parameter int NUM_MEM = 3,
-    parameter int NUM_SLOT = 2
+    parameter int NUM_SLOT = 2,
+    parameter int CHECKED_LANE = -1
 ) (
     input logic clk,
 
     // Run requests and configuration, taken only between runs
-    input logic                           start_request,
-    input logic                           abort_request,
-    input logic      [     NUM_GROUP-1:0] mask_request,
-    input logic      [      BUDGET_W-1:0] budget_request,
-    input lane_cfg_t [       NUM_MEM-1:0] lane_request,
+    input logic                      start_request,
+    input logic                      abort_request,
+    input logic      [NUM_GROUP-1:0] mask_request,
+    input logic      [ BUDGET_W-1:0] budget_request,
+    input lane_cfg_t [  NUM_MEM-1:0] lane_request,
 
     // Sequencer pacing and element orders
     input logic    [NUM_SLOT-1:0] issue,
@@ -87,9 +88,9 @@ module rl_sched_formal
         lane[index].enable <= lane_request[index].enable;
 `ifdef RL_FORMAL_VISITS
         // Four groups give every grouping of three lanes
-        lane[index].group  <= {2'b00, lane_request[index].group[1:0]};
+        lane[index].group <= {2'b00, lane_request[index].group[1:0]};
 `else
-        lane[index].group  <= lane_request[index].group;
+        lane[index].group <= lane_request[index].group;
 `endif
         lane[index].weight <= lane_request[index].weight;
       end
@@ -271,47 +272,50 @@ module rl_sched_formal
     op_q <= slot_bus.op;
   end
 
+  // Check the lane CHECKED_LANE only, or every lane when it is -1
   for (genvar index = 0; index < NUM_MEM; index++) begin : g_lane
-    localparam int DEPTH = int'(MEM_TABLE[index].depth);
+    if (CHECKED_LANE < 0 || index == CHECKED_LANE) begin : g_checked
+      localparam int DEPTH = int'(MEM_TABLE[index].depth);
 
-    slot_op_t lane_op;
-    logic [3:0] visited;
-    logic [2:0] count;
-    logic open;
-    logic aborted;
-    logic closing;
-    logic visit;
+      slot_op_t lane_op;
+      logic [3:0] visited;
+      logic [2:0] count;
+      logic open;
+      logic aborted;
+      logic closing;
+      logic visit;
 
-    assign lane_op = op_q[collar_bus[index].req.slot[0]];
-    assign visit = collar_bus[index].req.access && (lane_op.first || lane_op.advance) &&
-        !lane_op.second;
-    assign closing = open && (!collar_bus[index].test_mode ||
-        (collar_bus[index].req.access && lane_op.first));
+      assign lane_op = op_q[collar_bus[index].req.slot[0]];
+      assign visit = collar_bus[index].req.access && (lane_op.first || lane_op.advance) &&
+          !lane_op.second;
+      assign closing = open && (!collar_bus[index].test_mode ||
+          (collar_bus[index].req.access && lane_op.first));
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        visited <= '0;
-        count <= '0;
-        open <= 1'b0;
-        aborted <= 1'b0;
-      end else begin
-        if (run_bus.start) begin
-          aborted <= 1'b0;
-        end else if (run_bus.abort && run_bus.busy) begin
-          aborted <= 1'b1;
-        end
-        if (closing) begin
-          assert (aborted || count == 3'(DEPTH));
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
           visited <= '0;
           count <= '0;
           open <= 1'b0;
-        end
-        if (visit) begin
-          assert (int'(collar_bus[index].req.address) < DEPTH);
-          assert (closing || !visited[collar_bus[index].req.address[1:0]]);
-          visited <= (closing ? 4'b0 : visited) | (4'b1 << collar_bus[index].req.address[1:0]);
-          count <= (closing ? 3'd0 : count) + 1'b1;
-          open <= 1'b1;
+          aborted <= 1'b0;
+        end else begin
+          if (run_bus.start) begin
+            aborted <= 1'b0;
+          end else if (run_bus.abort && run_bus.busy) begin
+            aborted <= 1'b1;
+          end
+          if (closing) begin
+            assert (aborted || count == 3'(DEPTH));
+            visited <= '0;
+            count <= '0;
+            open <= 1'b0;
+          end
+          if (visit) begin
+            assert (int'(collar_bus[index].req.address) < DEPTH);
+            assert (closing || !visited[collar_bus[index].req.address[1:0]]);
+            visited <= (closing ? 4'b0 : visited) | (4'b1 << collar_bus[index].req.address[1:0]);
+            count <= (closing ? 3'd0 : count) + 1'b1;
+            open <= 1'b1;
+          end
         end
       end
     end
