@@ -11,7 +11,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
