@@ -19,7 +19,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D RL_LOG_INVARIANTS_ONLY rl_pkg.sv rl_ora_log.sv rl_ora_log_formal.sv --top rl_ora_log_formal
