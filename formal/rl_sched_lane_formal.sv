@@ -230,7 +230,8 @@ module rl_sched_lane_formal
     result = '0;
     for (int k = 0; k < DEPTH; k++) begin
       if (int'(step_value) == k) begin
-        result = up_address(order_scheme, order_down ? DEPTH - 1 - k : k);
+        // Select between two constant steps, so that no divider is built for the signal
+        result = order_down ? up_address(order_scheme, DEPTH - 1 - k) : up_address(order_scheme, k);
       end
     end
     return result;
@@ -249,8 +250,13 @@ module rl_sched_lane_formal
     return 1'b1;
   endfunction
 
-  if (!order_is_permutation(SCHEME_FAST_COLUMN) || !order_is_permutation(SCHEME_FAST_ROW) ||
-      !order_is_permutation(SCHEME_COMPLEMENT)) begin : g_order_check
+  if (!order_is_permutation(
+          SCHEME_FAST_COLUMN
+      ) || !order_is_permutation(
+          SCHEME_FAST_ROW
+      ) || !order_is_permutation(
+          SCHEME_COMPLEMENT
+      )) begin : g_order_check
     $error("reference order is not a permutation");
   end
 
