@@ -146,9 +146,10 @@ Checks not yet run or not yet passing
        because one of the two pins is tied high on every such flop. The netlist reset check
        runs in Icarus with the library models.
    * - Bounded formal proofs
-     - Two proofs of ``make formal`` are bounded (see Formal proofs in Verification): per-key
-       conservation in the fail log holds for 11 cycles after reset, and exactly-once visits
-       at scheduler level for 30 cycles. The other proofs are unbounded.
+     - Two properties of ``make formal`` are proved only to a bound (see Formal proofs in
+       Verification): per-key conservation in the fail log holds for 11 cycles after reset,
+       and exactly-once visits at scheduler level for 30 cycles, in one task per lane. The
+       other proofs are unbounded.
    * - Lane queue proofs
      - The queue and retest proofs cover one parallel lane of width 2, the retest proof with
        a retest count of 1 or 2. Serial lanes, wider lanes and retest counts of 3 to 7 are

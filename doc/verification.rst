@@ -123,7 +123,7 @@ Invariants
    * - Every element visits each address of every memory exactly once, in its order
      - ``rl_sched_checker``, ``group_depth_mix``, ``group_mux_mix``, ``ucode_orders``,
        ``ucode_either_orders``, ``dr_last_down``, proofs ``rl_sched_lane`` and
-       ``rl_sched_budget`` ``visits``
+       ``rl_sched_budget`` ``visits_lane0`` to ``visits_lane2``
    * - No fail record is lost or duplicated, overflow sets a sticky flag and counts drops
      - ``rl_ora_log_checker``, ``rl_ora_checker``, ``log_readout_timing``,
        ``log_wordline_hold``, ``log_merge_pop_race``, ``log_stuck_column_overflow``,
@@ -514,9 +514,13 @@ smtbmc). A bounded proof holds only in the first N cycles after reset, and its d
 given in the table below. Cover tasks show that the harness reaches the cases that the
 proofs are about, and they fail if a cover statement is not reached within their depth.
 
-There are 21 tasks: 13 unbounded proofs, 2 bounded proofs and 6 cover tasks (the ``cover``
+There are 23 tasks: 13 unbounded proofs, 4 bounded proofs and 6 cover tasks (the ``cover``
 task of ``rl_sched_lane``, ``rl_ora_log``, ``rl_ora_queue``, ``rl_ora_retest``,
 ``rl_completion`` and ``rl_reject``).
+
+The visit tasks of ``rl_sched_budget`` run ABC's ``dc2`` and ``scorr`` before ``bmc3``.
+These merge only logic and registers that are equal in every reachable state, so the
+bounded claim is that of the harness as written.
 
 Proofs and depths
 ~~~~~~~~~~~~~~~~~
@@ -548,12 +552,13 @@ Proofs and depths
      - The tokens in use never exceed the budget, including at abort and group end, and
        equal the sum of the costs latched by the running groups.
      - smtbmc k-induction of depth 14, unbounded
-   * - ``rl_sched_budget`` ``visits``
-     - As above, with lanes of depth 3, 4 and 2 in groups 0 to 3, which gives every
-       grouping of the three lanes.
+   * - ``rl_sched_budget`` ``visits_lane0``, ``visits_lane1``, ``visits_lane2``
+     - As above, with lane 0 of depth 2, lane 1 of depth 4 and lane 2 of depth 3 in groups 0
+       to 3, which gives every grouping of the three lanes. Each task checks one lane on
+       the whole scheduler, so that the three together check every lane.
      - Every lane visits each of its addresses exactly once per element, across groups of
        mixed depth, slot reuse and aborts.
-     - abc bmc3, bounded, depth 30
+     - abc bmc3 after ``scorr``, bounded, depth 30
    * - ``rl_ora_log`` ``prove``
      - Fail log with ``FIFO_DEPTH`` 4, keys that differ in one bit of every record field,
        records arriving with a repeat count of 0 or 255, any readout by pop or stream,
@@ -566,7 +571,7 @@ Proofs and depths
      - As above.
      - Conservation per key: observations accepted equal those read out, held in the
        FIFO, in the pipeline and dropped, through merges, saturation and pops.
-     - smtbmc, bounded, depth 11
+     - smtbmc with bitwuzla, bounded, depth 11
    * - ``rl_ora_queue`` ``prove``
      - One parallel comparator lane of width 2 with retest off, its 8 queue rows and an
        arbiter that holds up to 4 taken reads.
@@ -595,7 +600,7 @@ Proofs and depths
        Every accepted command and power-on step posts exactly one completion record, in
        order (the confirmation steps, which wait outside the queue, included), and the
        status FIFO never overflows.
-     - smtbmc k-induction of depth 12, unbounded
+     - smtbmc with bitwuzla, k-induction of depth 12, unbounded
    * - ``rl_reject`` ``prove``
      - ``rl_access`` without the TAP, 2 memories, any APB traffic that keeps to the
        protocol.
