@@ -12,7 +12,7 @@ parallel=${FORMAL_JOBS:-$((cores < 4 ? cores : 4))}
 # Keep abc away from long temporary paths
 export TMPDIR=/tmp
 
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: required tool $tool not found" >&2
     exit 1
