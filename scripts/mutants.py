@@ -8,6 +8,7 @@ import importlib.util
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -31,6 +32,13 @@ VERILATOR_FLAGS = ["--output-groups", "0", "-fno-dfg"]
 # Mutant watchdog: a multiple of the clean run's cycle count, with a floor
 WATCHDOG_FACTOR = 4
 WATCHDOG_FLOOR = 100000
+
+# Failed check of a top-level test or of a unit testbench. Either one makes the test fail at
+# its end (or at its watchdog), so a mutant's run is stopped at the first one.
+FAILED_CHECK = re.compile(rb"^(\[\d+\] ERROR: |ERROR cycle \d+: )[^\n]*$", re.M)
+
+# How often a running mutant's log is read, in seconds
+POLL_SECONDS = 0.1
 
 # Fixed operator list: (kind, pattern, replacement)
 OPERATORS = [
@@ -341,6 +349,79 @@ class CpuTally:
         print(f"mutants: CPU seconds {'all':16} {sum(self.seconds.values()):8.0f}", flush=True)
 
 
+def run_to_first_failure(runner, test, args, pool):
+    """Run a mutant's test as the test runner does, but stop it at its first failed check.
+    Return whether it passed, the reason it failed, its wall time and its CPU seconds."""
+    name, config, seed, plusargs = test
+    logs = Path(args.build_dir) / "logs"
+    log = logs / f"{name}.{config}.{seed}.log"
+    command = [str(runner.build_folder(args, config) / "Vtb_top"), f"+TEST={name}",
+               f"+SEED={seed}", f"+seed={seed}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2"] + plusargs
+
+    # Line-buffer the simulator's output, so that a failed check reaches the log at once
+    command = ["sh", "-c", f'ulimit -S -t {args.timeout} && exec stdbuf -oL "$@"', "sh"] \
+        + command
+
+    token = pool.acquire()
+    start = time.time()
+    deadline = start + runner.WALL_FACTOR * args.timeout
+    failed_check = None
+    timed_out = False
+    try:
+        with open(log, "wb") as handle, open(log, "rb") as reader:
+            process = subprocess.Popen(command, cwd=logs, stdout=handle,
+                                       stderr=subprocess.STDOUT)
+            partial = b""
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    break
+
+                # Look at the lines written since the last look, whole lines only
+                text = partial + reader.read()
+                complete, _, partial = text.rpartition(b"\n")
+                found = FAILED_CHECK.search(complete)
+                if found and failed_check is None:
+                    failed_check = found.group(0).decode(errors="replace").strip()
+                    process.kill()
+                elif time.time() > deadline and not timed_out:
+                    timed_out = True
+                    process.kill()
+                time.sleep(POLL_SECONDS)
+    finally:
+        pool.release(token)
+    elapsed = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    code = os.waitstatus_to_exitcode(status)
+    timed_out = timed_out or (code == -signal.SIGXCPU and failed_check is None)
+    if timed_out:
+        reason = f"time-out after {cpu:.0f} CPU s and {elapsed:.0f} s (limit {args.timeout} CPU s)"
+        with open(log, "a") as handle:
+            handle.write(f"\nmutants: {reason}\n")
+        return False, reason, elapsed, cpu
+    if failed_check is not None:
+        with open(log, "a") as handle:
+            handle.write(f"\nmutants: stopped at the first failed check\n")
+        return False, f"stopped at the first failed check: {failed_check}", elapsed, cpu
+
+    # Judge a run that ended by itself as the test runner does
+    text = log.read_text(errors="replace")
+    if config in runner.UNITS:
+        summary = re.search(r"^(\d+) passed, (\d+) failed$", text, re.M)
+        if summary and summary.group(2) == "0" and code == 0:
+            return True, "", elapsed, cpu
+        return False, summary.group(0) if summary else f"exit code {code}, no summary line", \
+            elapsed, cpu
+    verdict = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL.*)$", text, re.M)
+    if verdict and verdict.group(1) == "PASS" and code == 0:
+        return True, "", elapsed, cpu
+    if verdict and verdict.group(1) != "PASS":
+        return False, verdict.group(1)[len("FAIL: "):], elapsed, cpu
+    errors = [line for line in text.splitlines() if "%Error" in line or "Assertion" in line]
+    return False, errors[0] if errors else f"exit code {code}, no result line", elapsed, cpu
+
+
 def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally):
     """Build one mutant for its test's configuration, run the test and name the outcome."""
     name, config, seed = parse_test(row)
@@ -381,8 +462,8 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
         plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
     args = runner_args(work, max(600, int(20 * clean_cpu)))
     (work / "logs").mkdir(exist_ok=True)
-    _, _, _, passed, reason, run_time, _, run_cpu = runner.run_one(
-        (name, config, seed, plusargs), args, pool)
+    passed, reason, run_time, run_cpu = run_to_first_failure(
+        runner, (name, config, seed, plusargs), args, pool)
     tally.add("mutant runs", run_cpu)
     total = build_time + run_time
     cpu += run_cpu
