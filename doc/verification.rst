@@ -483,7 +483,8 @@ rows. Two rows have left it: row 29 did not build and the line of row 28 was gon
 on the clean design, which must pass. It then applies every row to a copy of its file,
 builds it and runs the row's test with a cycle limit of four times the clean cycle count,
 and at least 100,000 cycles above it. A mutant is killed when its test fails, the cycle
-limit included. The target fails on a survivor without a waiver, a build error, a run that
+limit included. The test is stopped at its first failed check, since that check already
+fails it, and a failed assertion stops the simulation by itself. The target fails on a survivor without a waiver, a build error, a run that
 ends only by the wall-clock limit, a row whose old text has left its file, or more than two
 waivers. A row whose text moved is run on the nearest line that holds it. Rows 6 and 11 are
 waived as equivalent by reasoning in their waiver field. No equivalence proof with eqy or
