@@ -484,11 +484,19 @@ on the clean design, which must pass. It then applies every row to a copy of its
 builds it and runs the row's test with a cycle limit of four times the clean cycle count,
 and at least 100,000 cycles above it. A mutant is killed when its test fails, the cycle
 limit included. The test is stopped at its first failed check, since that check already
-fails it, and a failed assertion stops the simulation by itself. The target fails on a survivor without a waiver, a build error, a run that
-ends only by the wall-clock limit, a row whose old text has left its file, or more than two
-waivers. A row whose text moved is run on the nearest line that holds it. Rows 6 and 11 are
-waived as equivalent by reasoning in their waiver field. No equivalence proof with eqy or
-mcy was run for them.
+fails it, and a failed assertion stops the simulation by itself. The target fails on a
+survivor without a waiver, a build error, a run that ends only by the wall-clock limit, a
+row whose old text has left its file, or more than two waivers. A row whose text moved is
+run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning
+in their waiver field. No equivalence proof with eqy or mcy was run for them.
+
+One run of ``make mutants`` with three job slots, on a machine shared with other builds,
+killed 28 rows, left rows 6 and 11 as their waivers state, and used 3,458 CPU seconds: 665
+for the two clean builds, 317 for the clean runs, 2,383 for the mutant builds and 93 for the
+mutant runs. Rows 17, 27 and 31 took about 420 CPU seconds each, more than half of the
+mutant build time, because every object of their builds was compiled again. In row 17 the
+mutant reorders the members of the generated root class, which every object includes, so
+none of them comes from the cache. Rows 27 and 31 were not examined.
 
 Formal proofs
 -------------
