@@ -494,9 +494,10 @@ One run of ``make mutants`` with three job slots, on a machine shared with other
 killed 28 rows, left rows 6 and 11 as their waivers state, and used 3,458 CPU seconds: 665
 for the two clean builds, 317 for the clean runs, 2,383 for the mutant builds and 93 for the
 mutant runs. Rows 17, 27 and 31 took about 420 CPU seconds each, more than half of the
-mutant build time, because every object of their builds was compiled again. In row 17 the
-mutant reorders the members of the generated root class, which every object includes, so
-none of them comes from the cache. Rows 27 and 31 were not examined.
+mutant build time, because every object of their builds was compiled again. The mutants of
+rows 17 and 31 reorder delayed-assignment members of the generated root class, and that of
+row 27 renames a trigger member, whose name is a hash of its expression. Every object
+includes that class, so none of them comes from the cache.
 
 Formal proofs
 -------------
