@@ -719,6 +719,7 @@ package tb_model_pkg;
     longint unsigned run_observations[POWER_ON_RUNS];
     int run_verdict[POWER_ON_RUNS][MODEL_MEM_MAX];
     bit run_failed[POWER_ON_RUNS][MODEL_MEM_MAX];
+    logic [3:0] run_defect[POWER_ON_RUNS][MODEL_MEM_MAX];
     spare_word_t applied[POWER_ON_APPLIES][MODEL_MEM_MAX];
 
     // Memories whose faults the testbench removes before a run of the sequence
@@ -1569,6 +1570,7 @@ package tb_model_pkg;
       for (int m = 0; m < num_mem; m++) begin
         run_verdict[run][m] = verdict[m];
         run_failed[run][m]  = group_mask[lane_group[m]] && lane_enable[m] && failed[m];
+        run_defect[run][m]  = defect_flags(m);
       end
     endfunction
 
@@ -1606,6 +1608,7 @@ package tb_model_pkg;
         run_mask[r] = 0;
         run_expected[r].delete();
         run_observations[r] = 0;
+        for (int m = 0; m < MODEL_MEM_MAX; m++) run_defect[r][m] = '0;
       end
       for (int m = 0; m < num_mem; m++) begin
         if (sram_state[m] != null) begin
