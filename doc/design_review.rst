@@ -372,9 +372,10 @@ the same text.
        two.
      - ``poweron_no_bira``
    * - P6
-     - A transition fault that the serial rule locates at the good bit after it fails again
-       in each round on the spare put there, so the rounds flag good spares and the memory
-       can end unrepairable.
+     - A fault that the serial rule locates at a good bit fails again in each round on the
+       spare put there, so the rounds flag good spares and the memory can end unrepairable.
+       A state coupling fault in one serial word, bit a at 1 holding bit a + 2 at 0, is
+       located at bit a + 1 and ends with both spare columns flagged.
      - medium
      - Kept, stated in the specification and listed as a known issue.
      - ``poweron_mislocated_flags``

@@ -28,20 +28,22 @@ Design
        ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
        two faulty bits in one word.
    * - Confirmation rounds can flag good spares
-     - A fault that the serial location rule places at a good bit (for example a transition
-       fault whose own target value is the value it cannot leave, located at the first
-       corrupted bit after it) fails again in the next power-on confirmation round, on the
-       line of the spare that the analysis put on the good bit. That spare is flagged
-       defective and its line moves to another spare, so two rounds can flag both spare
-       columns and end the memory unrepairable where one spare column on the faulty bit
-       would repair it. The flags go into the merged image and keep those good spares off
-       at the next power-on. The rounds are kept as specified because their only other
-       source of information is the same mislocation. The case was found by reasoning over
-       the location rule. ``poweron_mislocated_flags`` is to check it against the model, and
-       with its present faults (transition faults in one bit column of the 128 x 16 serial
-       memory) the model and the design both locate the faults without flagging a spare,
-       so that test does not reach the case yet. It fails on that precondition and is listed as a
-       known failure of ``make test``.
+     - A fault that the serial location rule places at a good bit fails again in the next
+       power-on confirmation round, on the line of the spare that the analysis put on that
+       bit. That spare is flagged defective and its line moves to another spare, so two
+       rounds can flag both spare columns and end the memory unrepairable where one spare
+       column on the faulty bit would repair it. The flags go into the merged image and keep
+       those good spares off at the next power-on. The rounds are kept as specified because
+       their only other source of information is the same mislocation.
+       ``poweron_mislocated_flags`` shows the case on the 128 x 16 serial memory, and the
+       design matches the model in it. A state coupling fault in one word of three rows, in
+       which bit a at 1 holds bit a + 2 at 0 (a is 6 and 10 on the two seeds), is located at
+       bit a + 1. Step 2 puts a spare column on that good bit, round 1 flags it and moves
+       its line to the other spare column, round 2 flags that one too, and the memory reads
+       unrepairable at ``done`` with both spare columns flagged. A single transition fault
+       does not reach the case under DiagRSMarch. Every locating pass of that program sees a
+       word of one value, so a transition fault that corrupts a passing content also keeps
+       the wrong value itself and is located at its own bit.
    * - Size of the block
      - At full size the block synthesized to 188,163 flops and 1,986,153 cells
        (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.

@@ -1414,49 +1414,103 @@ task automatic test_poweron_abort_early();
   tb_fault_pkg::fault_clear();
 endtask
 
-// Transition faults in one bit column of three rows of a serial memory. The serial rule can
-// locate such a fault at a good bit. The rounds then fail on the spare put on that bit, flag
-// it and move its line, as the model predicts.
+// State coupling in one word of three rows of a serial memory: bit a at 1 holds bit a + 2 at
+// 0. In every right-shift element the 1s shifted in reach bit a + 2 before bit a, and the
+// contents held at 0 then move down past bit a + 1. With a two above a multiple of four, bit
+// a + 1 ends wrong and bit a + 2 right, so the next left-shift locating pass fails first at
+// bit a + 1, a good bit, and step 2 puts a spare column on it. The coupling still acts in the
+// confirmation rounds, so each round fails on that line, flags its spare and moves the line,
+// and the memory ends unrepairable with both spare columns flagged.
 task automatic test_poweron_mislocated_flags();
   logic [31:0] image[$];
   int memory;
   int rows[$];
-  int bit_index;
-  bit value;
-  bit flagged;
+  int width;
+  int columns;
+  int column_address;
+  int aggressor;
+  int victim;
+  int located;
+  int good_line;
+  int spare;
+  tb_model_pkg::spare_word_t allocated;
+  tb_model_pkg::spare_word_t moved;
   model_setup();
   if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
   memory = poweron_serial_memory(-1);
+  check(memory >= 0, "no serial memory with three rows and four bits");
+  if (memory < 0) return;
+  width = int'(MEM_TABLE[memory].width);
+  check(width >= 5, $sformatf("memory %0d has fewer than five bits", memory));
+  if (width < 5) return;
+
+  // Place the coupling in one word of three rows
+  columns = 1 << MEM_TABLE[memory].mux_log2;
   poweron_draw_rows(memory, 3, rows);
-  bit_index = 2 + $urandom_range(int'(MEM_TABLE[memory].width) - 5);
-  value = 1'(test_seed);
+  column_address = $urandom_range(columns - 1);
+  aggressor = 2 + 4 * (int'(test_seed) % ((width - 5) / 4 + 1));
+  victim = aggressor + 2;
+  located = aggressor + 1;
+  good_line = located * columns + column_address;
   foreach (rows[i]) begin
-    tb_fault_pkg::fault_add(tb_fault_pkg::fault_cell(
-                            tb_fault_pkg::FAULT_TRANSITION,
-                            memory,
-                            poweron_address(
-                                memory, rows[i], 0
-                            ),
-                            bit_index,
-                            value
-                            ));
+    int address;
+    address = poweron_address(memory, rows[i], column_address);
+    tb_fault_pkg::fault_add(
+        tb_fault_pkg::fault_coupling(
+        tb_fault_pkg::FAULT_CF_STATE, memory, address, aggressor, 1'b1, address, victim, 1'b0));
   end
   note($sformatf(
-       "memory %0d rows %p: transition faults at bit %0d, value %0d", memory, rows, bit_index, value
+       "memory %0d rows %p column address %0d: bit %0d at 1 holds bit %0d at 0, good bit %0d",
+       memory,
+       rows,
+       column_address,
+       aggressor,
+       victim,
+       located
        ));
   poweron_empty_image(image);
   poweron_start(image, "mislocated");
-  flagged = 1'b0;
-  for (int s = 0; s < 4; s++) if (model_ref.spare_defect[memory][s]) flagged = 1'b1;
-  note($sformatf(
-       "mislocated: the model gives verdict %0d, flags %04b, %0d runs",
-       model_ref.verdict[memory],
-       model_ref.defect_flags(
-           memory
-       ),
-       model_ref.power_runs
-       ));
-  check(flagged, "mislocated: the model flags no spare, so the case does not arise");
+
+  // The model must put one spare column on the good bit, flag it in round 1 and the other
+  // spare column in round 2
+  poweron_expect_model(memory, tb_model_pkg::VERDICT_UNCONFIRMED,
+                       tb_model_pkg::VERDICT_UNREPAIRABLE, 3, "mislocated");
+  allocated = model_ref.applied[1][memory];
+  spare = -1;
+  for (int s = 0; s < 2; s++)
+    if (allocated.column_en[s] && allocated.column[s] == good_line) spare = s;
+  check(spare >= 0 && !allocated.column_en[1-spare] && !allocated.row_en[0] && !allocated.row_en[1],
+        $sformatf(
+        "mislocated: step 3 of the model applies%s, the test expects one spare column on %0d",
+        tb_model_pkg::spare_text(
+            allocated
+        ),
+        good_line
+        ));
+  if (spare < 0) spare = 0;
+  moved = model_ref.applied[2][memory];
+  check(model_ref.run_defect[0][memory] == 4'b0000, $sformatf(
+        "mislocated: the model flags %04b in step 2, the test expects none",
+        model_ref.run_defect[0][memory]
+        ));
+  check(model_ref.run_defect[1][memory] == 4'(1 << (2 + spare)), $sformatf(
+        "mislocated: the model flags %04b after round 1, the test expects %04b",
+        model_ref.run_defect[1][memory],
+        4'(1 << (2 + spare))
+        ));
+  check(model_ref.run_defect[2][memory] == 4'b1100, $sformatf(
+        "mislocated: the model flags %04b after round 2, the test expects 1100",
+        model_ref.run_defect[2][memory]
+        ));
+  check(moved.column_en[1-spare] && moved.column[1-spare] == good_line, $sformatf(
+        "mislocated: round 1 of the model applies%s, the test expects the line on spare column %0d",
+        tb_model_pkg::spare_text(
+            moved
+        ),
+        1 - spare
+        ));
+
+  // The design against the model
   poweron_wait_done("mislocated");
   poweron_check_all("mislocated");
   tb_fault_pkg::fault_clear();
