@@ -1415,12 +1415,13 @@ task automatic test_poweron_abort_early();
 endtask
 
 // State coupling in one word of three rows of a serial memory: bit a at 1 holds bit a + 2 at
-// 0. In every right-shift element the 1s shifted in reach bit a + 2 before bit a, and the
-// contents held at 0 then move down past bit a + 1. With a two above a multiple of four, bit
-// a + 1 ends wrong and bit a + 2 right, so the next left-shift locating pass fails first at
-// bit a + 1, a good bit, and step 2 puts a spare column on it. The coupling still acts in the
-// confirmation rounds, so each round fails on that line, flags its spare and moves the line,
-// and the memory ends unrepairable with both spare columns flagged.
+// 0. When E1 and E3 shift 1s in from the top, the 1s reach bit a + 2 two writes before bit a,
+// and from then on bits a + 2, a + 1 and a repeat a cycle of four states. With a two above a
+// multiple of four the element ends with bit a + 1 wrong and bit a + 2 right, so the
+// left-shift locating passes of E2 and E4 fail first at bit a + 1, a good bit, and step 2 puts
+// a spare column on it. The coupling still acts in the confirmation rounds, so each round
+// fails on that line, flags its spare and moves the line, and the memory ends unrepairable
+// with both spare columns flagged.
 task automatic test_poweron_mislocated_flags();
   logic [31:0] image[$];
   int memory;
