@@ -954,8 +954,9 @@ stuck-at cell or a transition fault whose cell ends at the wrong value. It has t
 * An intermittent cell that fails while a content shifts through it, but not at its own
   position, is located at a later bit of the pass, a good bit.
 * A fault that corrupts a passing content while its own final content is right (for
-  example a transition fault whose own target value is the value it cannot leave) is
-  located at the first corrupted bit after it.
+  example a state coupling fault inside the word whose victim ends at its right value) is
+  located at the first corrupted bit after it. A single transition fault is located at its
+  own bit, because in a locating pass each cell of the word makes one transition at most.
 * A deceptive read-destructive cell is read by every read of the word, not only at its own
   position, so inside the word its first read already fails and its records look like those
   of a stuck cell. The double-read signature remains only at the exit bit.
