@@ -29,14 +29,24 @@ CONFIGS = {
     "slots": ["CFG_SLOTS"],
 }
 
-# Number of C++ compile groups per configuration. The 64-memory builds produce about 70 MB
-# of C++, so they are split into enough groups to compile side by side.
-OUTPUT_GROUPS = {"many": 16, "default": 16}
+# Number of C++ compile groups of a unit testbench. The top-level builds keep one object per
+# generated file, so that the files of the test processes can be compiled apart.
 SMALL_OUTPUT_GROUPS = 4
 
 # C++ optimization: -O1 for the evaluation code and -O0 for the code that runs once, to keep
 # the compile of the large generated functions short
 MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Optimization of the evaluation code per configuration, where it differs from MAKE_OPTIONS.
+# These builds run only tests of a few CPU seconds, so compiling without optimization saves
+# more than it costs, although their tests then run about five times longer.
+FAST_OPTIMIZATION = {"default": "-O0", "noserial": "-O0", "unit_log4": "-O0", "unit_log64": "-O0"}
+
+# Generated functions of the test processes and of their wait conditions. Each runs once per
+# test and spends most of it suspended, yet together they make most of the C++ of a build with
+# many tests, so the files that hold nothing else are compiled as the code that runs once.
+TEST_PROCESS_FUNCTION = re.compile(r"___eval_initial__TOP__Vtiming|____VbeforeTrig_")
+GENERATED_FUNCTION = re.compile(r"^[A-Za-z][^\n(;]*?\b(Vtb_top\w*)\(", re.M)
 
 # Builds started ahead of the others: many runs the longest test (the repair campaign) and
 # mixed runs most of the tests
@@ -90,9 +100,15 @@ WALL_FACTOR = 4
 STAMP_FOLDERS = ["rtl", "dv", "lint"]
 
 
-def make_options():
-    """Return the make options of a build, with the compiler cache when it is installed."""
-    return MAKE_OPTIONS + (["OBJCACHE=ccache"] if shutil.which("ccache") else [])
+def make_options(config=None, fast=None):
+    """Return the make options of a build, with the compiler cache when it is installed. The
+    evaluation code of a named configuration is optimized as FAST_OPTIMIZATION says, or as
+    fast says when it is given."""
+    options = list(MAKE_OPTIONS)
+    fast = fast or FAST_OPTIMIZATION.get(config)
+    if fast:
+        options = [o for o in options if not o.startswith("OPT_FAST=")] + [f"OPT_FAST={fast}"]
+    return options + (["OBJCACHE=ccache"] if shutil.which("ccache") else [])
 
 
 def inherited_pool():
@@ -245,7 +261,8 @@ def input_digest(args):
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
     digest.update(version.stdout.encode())
     digest.update(" ".join(MAKE_OPTIONS + COVERAGE_OPTIONS).encode())
-    digest.update(json.dumps(OUTPUT_GROUPS, sort_keys=True).encode())
+    digest.update(json.dumps(FAST_OPTIMIZATION, sort_keys=True).encode())
+    digest.update(args.fast_optimization.encode())
     return digest.hexdigest()
 
 
@@ -318,12 +335,11 @@ def unit_command(config, out, args):
 
 
 def top_command(config, out, args):
-    groups = OUTPUT_GROUPS.get(config, SMALL_OUTPUT_GROUPS)
     command = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "--x-initial", "unique", "--x-assign", "unique",
         "--timescale", "1ns/1ps", "--top-module", "tb_top",
-        "-Mdir", str(out), "-o", "Vtb_top", "--output-groups", str(groups),
+        "-Mdir", str(out), "-o", "Vtb_top",
     ]
     if args.include_first:
         command.append(f"+incdir+{args.include_first}")
@@ -343,6 +359,29 @@ def top_command(config, out, args):
     if covered(args, config):
         command += cover_sources()
     return command
+
+
+def class_lists(out):
+    """Return make options that move the generated files holding only test processes from the
+    evaluation code to the code that runs once, and the number of files moved."""
+    text = (out / "Vtb_top_classes.mk").read_text()
+    lists = {}
+    for name in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW"):
+        lists[name] = re.findall(r"^\s+(\S+) \\$", "".join(
+            re.findall(rf"^{name} \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M)), re.M)
+    moved = []
+    for stem in lists["VM_CLASSES_FAST"]:
+        source = out / f"{stem}.cpp"
+        functions = GENERATED_FUNCTION.findall(source.read_text()) if source.exists() else []
+        defined = [f for f in functions if "___024root___" in f]
+        if defined and len(defined) == len(functions) \
+                and all(TEST_PROCESS_FUNCTION.search(f) for f in defined):
+            moved.append(stem)
+    if not moved:
+        return [], 0
+    fast = [stem for stem in lists["VM_CLASSES_FAST"] if stem not in moved]
+    return [f"VM_CLASSES_FAST={' '.join(fast)}",
+            f"VM_CLASSES_SLOW={' '.join(lists['VM_CLASSES_SLOW'] + moved)}"], len(moved)
 
 
 def build(config, turn, args, jobs, names):
@@ -369,9 +408,13 @@ def build(config, turn, args, jobs, names):
                                                  stderr=subprocess.STDOUT)
             verilated = time.time()
             if code == 0:
+                moved_options, moved = ([], 0) if config in UNITS else class_lists(out)
+                handle.write(f"run_tests: {moved} files of test processes compiled as code "
+                             "that runs once\n")
                 handle.flush()
                 code, compile_cpu, _ = run_measured(
-                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + make_options(),
+                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"]
+                    + make_options(config, args.fast_optimization) + moved_options,
                     stdout=handle, stderr=subprocess.STDOUT, env=jobs.make_environment())
     finally:
         jobs.release(token)
@@ -484,6 +527,9 @@ def main():
     parser.add_argument("--build-only", action="store_true",
                         help="build the configurations of the selected tests and run none")
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
+    parser.add_argument("--fast-optimization", default="",
+                        help="C++ optimization of the evaluation code of every build (-O0, -O1, "
+                        "-O2), in place of the one chosen per configuration")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage and keep the data")
     args = parser.parse_args()
