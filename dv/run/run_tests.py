@@ -52,6 +52,14 @@ GENERATED_FUNCTION = re.compile(r"^[A-Za-z][^\n(;]*?\b(Vtb_top\w*)\(", re.M)
 # mixed runs most of the tests
 LEADING_BUILDS = ["many", "mixed"]
 
+# Tests that run for minutes, started first in their build, so that a machine with few cores
+# does not end the run waiting on one of them
+LONG_TESTS = [
+    "repair_campaign", "lane_last_address_retest", "serial_stuck_sweep", "logacc_lanes_stall",
+    "test_time", "bira", "poweron_abort_decide", "diagnosis_campaign", "lane_retest_only_lanes",
+    "error_register",
+]
+
 # Coverage collected by the coverage builds: lines, branches and the named cover points
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
@@ -432,6 +440,13 @@ def build(config, turn, args, jobs, names):
     return ok, verilate_cpu, compile_cpu
 
 
+def run_order(tests, config):
+    """Return the tests of a configuration with the long ones first, the others as listed."""
+    mine = [t for t in tests if t[1] == config]
+    return sorted(mine, key=lambda t: LONG_TESTS.index(t[0]) if t[0] in LONG_TESTS
+                  else len(LONG_TESTS))
+
+
 def run_one(test, args, jobs):
     name, config, seed, plusargs = test
     binary = build_folder(args, config) / "Vtb_top"
@@ -582,7 +597,7 @@ def main():
                         config = builds[future]
                         built, verilate_cpu, compile_cpu = future.result()
                         build_cpu[config] = (verilate_cpu, compile_cpu)
-                        for test in (t for t in tests if t[1] == config):
+                        for test in run_order(tests, config):
                             if built and args.build_only:
                                 continue
                             if built:
