@@ -29,6 +29,12 @@ KEYS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 # generated file and in the precompiled header, and no object would come from the cache.
 VERILATOR_FLAGS = ["--output-groups", "0", "-fno-dfg"]
 
+# A mutant whose generated headers differ from the clean build's misses the compiler cache
+# in every object, because every object includes all of them. Such a mutant compiles its
+# evaluation code at -O0 instead of -O1, which takes about 40% less CPU time. Its test runs
+# slower, but stays far inside its CPU limit.
+UNCACHED_MAKE_OPTIONS = ["OPT_FAST=-O0"]
+
 # Mutant watchdog: a multiple of the clean run's cycle count, with a floor
 WATCHDOG_FACTOR = 4
 WATCHDOG_FLOOR = 100000
@@ -276,23 +282,38 @@ def build_command(runner, config, args):
     return expand_lists(command) + VERILATOR_FLAGS
 
 
-def run_build(command, out, pool, runner):
+def headers_differ(out, reference):
+    """Tell whether any generated header of a build differs from the reference build's."""
+    for header in Path(out).glob("*.h"):
+        other = Path(reference) / header.name
+        if not other.exists() or header.read_bytes() != other.read_bytes():
+            return True
+    return False
+
+
+def run_build(command, out, pool, runner, reference=None):
     """Verilate with one slot of the pool, then compile with as many slots as it gives.
-    Return whether it built, its wall time, the first error and its CPU seconds."""
+    With a reference build, compile at low optimization when the headers differ from it.
+    Return whether it built, its wall time, the first error, its CPU seconds and whether
+    it was compiled at low optimization."""
     start = time.time()
     log = Path(out) / "build.log"
     compile_cpu = 0.0
+    uncached = False
     token = pool.acquire()
     try:
         with open(log, "w") as handle:
             code, verilate_cpu, _ = runner.run_measured(command, cwd=ROOT, stdout=handle,
                                                         stderr=subprocess.STDOUT)
             if code == 0:
+                options = runner.make_options()
+                if reference is not None and headers_differ(out, reference):
+                    uncached = True
+                    options += UNCACHED_MAKE_OPTIONS
                 handle.flush()
                 code, compile_cpu, _ = runner.run_measured(
-                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"]
-                    + runner.make_options(), stdout=handle, stderr=subprocess.STDOUT,
-                    env=pool.make_environment())
+                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + options,
+                    stdout=handle, stderr=subprocess.STDOUT, env=pool.make_environment())
     finally:
         pool.release(token)
     ok = code == 0 and (Path(out) / "Vtb_top").exists()
@@ -301,7 +322,7 @@ def run_build(command, out, pool, runner):
         lines = log.read_text(errors="replace").splitlines()
         errors = [text for text in lines if "%Error" in text or "error:" in text]
         detail = (errors or lines[-1:] or ["no output"])[0].strip()
-    return ok, time.time() - start, detail, (verilate_cpu, compile_cpu)
+    return ok, time.time() - start, detail, (verilate_cpu, compile_cpu), uncached
 
 
 def parse_test(row):
@@ -449,9 +470,13 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
     if swapped != 1:
         return "error", f"{row['file']} is not a source of the {config} build", 0.0, 0.0
 
-    ok, build_time, detail, (verilate_cpu, compile_cpu) = run_build(command, out, pool, runner)
+    ok, build_time, detail, (verilate_cpu, compile_cpu), uncached = run_build(
+        command, out, pool, runner, reference=clean_out)
     tally.add("mutant verilate", verilate_cpu)
     tally.add("mutant compile", compile_cpu)
+    if uncached:
+        print(f"mutant {row['id']}: generated headers differ from the clean build's, so it "
+              f"compiles at -O0 ({compile_cpu:.0f} CPU s)", flush=True)
     cpu = verilate_cpu + compile_cpu
     if not ok:
         return "build-error", detail, build_time, cpu
@@ -535,7 +560,7 @@ def run(args):
             if problems:
                 print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
                 return False
-        ok, seconds, detail, (verilate_cpu, compile_cpu) = run_build(
+        ok, seconds, detail, (verilate_cpu, compile_cpu), _ = run_build(
             commands[config], clean_args.build_dir / config, pool, runner)
         tally.add("clean verilate", verilate_cpu)
         tally.add("clean compile", compile_cpu)
