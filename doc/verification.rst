@@ -490,14 +490,24 @@ row whose old text has left its file, or more than two waivers. A row whose text
 run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning
 in their waiver field. No equivalence proof with eqy or mcy was run for them.
 
+The mutants of rows 17 and 31 reorder delayed-assignment members of the generated root
+class, and that of row 27 renames a trigger member, whose name is a hash of its expression.
+Every object includes that class, so none of their objects comes from the compiler cache.
+A mutant whose generated headers differ from those of the clean build is therefore compiled
+with its evaluation code at ``-O0`` instead of ``-O1``. This takes about 190 CPU seconds
+for each of these rows instead of about 390. Their tests run slower at ``-O0``, but each of
+them fails within 60,000 cycles.
+
+Where the test list holds a shorter test that kills a row's mutant, the row names that test,
+so that the clean run is short as well. Row 16 names ``serial_same_direction``, which trips
+the serial latency assertion of the collar checker about 1,950 cycles in and passes without
+the mutant in 93,000 cycles. ``serial_stuck_sweep`` with seed 3, which it named before, takes
+1.1 million cycles.
+
 One run of ``make mutants`` with three job slots, on a machine shared with other builds,
-killed 28 rows, left rows 6 and 11 as their waivers state, and used 3,458 CPU seconds: 665
-for the two clean builds, 317 for the clean runs, 2,383 for the mutant builds and 93 for the
-mutant runs. Rows 17, 27 and 31 took about 420 CPU seconds each, more than half of the
-mutant build time, because every object of their builds was compiled again. The mutants of
-rows 17 and 31 reorder delayed-assignment members of the generated root class, and that of
-row 27 renames a trigger member, whose name is a hash of its expression. Every object
-includes that class, so none of them comes from the cache.
+killed 28 rows, left rows 6 and 11 as their waivers state, and used 2,547 CPU seconds: 595
+for the two clean builds, 174 for the clean runs, 1,650 for the mutant builds and 128 for
+the mutant runs.
 
 Formal proofs
 -------------

@@ -142,6 +142,9 @@ sources and options except its own file, one object per generated file, so ccach
 every object that the mutant leaves unchanged. Mutant builds turn off Verilator's DFG
 optimizer (`-fno-dfg`), which numbers its temporaries across the whole design, because with
 it a one-line change renumbers them in every generated file and no object is reused.
+A mutant whose generated headers differ from those of the clean build gets no object from
+the cache, because every object includes all of them, so its evaluation code is compiled at
+`-O0` instead of `-O1`, which takes about 40% less CPU time.
 A mutant's test is stopped at its first failed check, a line `[cycle] ERROR:` of a top-level
 test or `ERROR cycle` of a unit testbench, because that check already fails the test. The
 simulator's output is line-buffered (`stdbuf -oL`) so that the line reaches the log at once.
