@@ -307,6 +307,8 @@ def run_build(command, out, pool, runner, reference=None):
                                                         stderr=subprocess.STDOUT)
             if code == 0:
                 options = runner.make_options()
+                if (Path(out) / "Vtb_top_classes.mk").exists():
+                    options += runner.class_lists(Path(out))[0]
                 if reference is not None and headers_differ(out, reference):
                     uncached = True
                     options += UNCACHED_MAKE_OPTIONS
