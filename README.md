@@ -133,6 +133,14 @@ tasks of those tests are never compiled. A test that runs on a build without its
 process fails as an unknown test, and the build fails if a test it should run has no
 dispatch process or has two. `--build-only` builds the configurations and runs no test.
 
+The C++ optimization level is chosen per kind of code. The generated files that hold only
+test processes are compiled at `-O0`, as Verilator's code that runs once, because those
+processes spend almost all of their time suspended (about 1% of a run). The evaluation code
+is compiled at `-O1`, except in the builds whose tests run for seconds only (`default`,
+`noserial` and the two fail-log unit builds), which compile it at `-O0`. The top-level
+builds keep one object per generated file. Within each build the tests that run for minutes
+start first, so that a machine with two cores does not end the run waiting on one of them.
+
 The C++ compiler runs through ccache. Its cache sits in the build folder (`build/sim/ccache`
 and `build/mutants/ccache`, or `build/ci/ccache` for the whole CI run), so it works with an
 empty home folder, and a later run compiles only what has changed. The mutant run builds each
