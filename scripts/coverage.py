@@ -159,7 +159,8 @@ def main():
     if not args.data:
         runner = load_runner()
         options = argparse.Namespace(list=ROOT / "dv" / "tests" / "test_list.txt",
-                                     known=ROOT / "dv" / "tests" / "known_failures.txt")
+                                     known=ROOT / "dv" / "tests" / "known_failures.txt",
+                                     fast_optimization="")
         digest = runner.input_digest(options)
         stamp = build_dir / "suite.json"
         record = json.loads(stamp.read_text()) if stamp.exists() else {}
