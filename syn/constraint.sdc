@@ -52,15 +52,18 @@ foreach port [all_outputs] {
 }
 
 # Reference pins for the port budgets
-# A port budget counts from a register clock pin inside the block, so after clock tree synthesis
-# the launch or capture outside sits behind the same tree as the registers here, at every corner.
+# A port budget counts from a flop clock pin inside the block, so after clock tree synthesis
+# the launch or capture outside sits behind the same tree as the flops here, at every corner.
 # Before the tree exists the pin is an ideal clock sink and the budgets count from zero.
+# Skip the SRAM macros, because the tree reaches their clock pins later than the flops and
+# that moved every hold requirement on a port by the difference.
 proc reference_options {clock_name} {
-  set pins [all_registers -clock [get_clocks $clock_name] -clock_pins -edge_triggered]
-  if {[llength $pins] == 0} {
-    return {}
+  foreach pin [all_registers -clock [get_clocks $clock_name] -clock_pins -edge_triggered] {
+    if {![get_property [get_cells -of_objects $pin] is_memory]} {
+      return [list -reference_pin $pin]
+    }
   }
-  return [list -reference_pin [lindex $pins 0]]
+  return {}
 }
 set core_reference [reference_options core_clock]
 set tap_reference {}
