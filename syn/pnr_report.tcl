@@ -48,6 +48,24 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack -corner $corner -min]
   puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
+
+# Report the worst slack of each clock at each corner
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    set name [get_name $clock]
+    set figures {}
+    foreach delay {max min} {
+      set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $name \
+        -group_path_count 1]
+      if {[llength $paths]} {
+        lappend figures [format %.1f [get_property [lindex $paths 0] slack]]
+      } else {
+        lappend figures none
+      }
+    }
+    puts $report [format "clock %s corner %s setup %s hold %s" $name $corner {*}$figures]
+  }
+}
 close $report
 
 # Keep the worst paths in the log

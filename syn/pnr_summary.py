@@ -56,6 +56,15 @@ def part_figures(name, work, corners):
         if setup < 0 or hold < 0:
             result["failures"].append(f"negative slack at {corner}")
 
+    # Slack per clock and corner, none where a clock has no path in the part
+    result["clocks"] = {}
+    for match in re.finditer(r"^clock (\S+) corner (\S+) setup (\S+) hold (\S+)$", checks, re.M):
+        clock, corner, setup, hold = match.groups()
+        result["clocks"].setdefault(clock, {})[corner] = (setup, hold)
+    for corner in corners:
+        if corner not in result["clocks"].get("core_clock", {}):
+            raise Missing(f"no core_clock slack of corner {corner} in 7_checks.rpt")
+
     # Size
     match = figure(r"^cells (\d+) macros (\d+) area ([\d.]+)$", checks, "cell count in 7_checks.rpt")
     result["cells"], result["macros"] = int(match.group(1)), int(match.group(2))
@@ -86,6 +95,10 @@ def main():
             f"{corner} setup {setup:.1f} hold {hold:.1f} ps"
             for corner, (setup, hold) in result["slack"].items()
         )
+        for clock, figures in result["clocks"].items():
+            slacks += "; " + clock + " " + ", ".join(
+                f"{corner} setup {setup} hold {hold}" for corner, (setup, hold) in figures.items()
+            )
         verdict = "PASS" if not result["failures"] else "FAILED, " + ", ".join(result["failures"])
         print(
             f"pnr: {name} routed {'yes' if result['unrouted'] == 0 else 'no'} "
