@@ -54,6 +54,6 @@ export PLACE_DENSITY = 0.55
 # the clock was missed far. The routed slack is still checked at both corners.
 export SKIP_INCREMENTAL_REPAIR = 1
 
-# Repair hold to 20 ps above zero at clock tree synthesis, because routed parasitics have taken
-# up to 8 ps of hold slack at the fast corner after a repair to zero on placement estimates.
+# Repair hold to 20 ps above zero at clock tree synthesis, because the parasitics of global
+# routing have taken up to 8 ps of hold slack at the fast corner after a repair to zero.
 export HOLD_SLACK_MARGIN = 20
