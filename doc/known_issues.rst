@@ -63,17 +63,18 @@ Design
        build).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
-       4 elements) synthesizes to 78,867 ASAP7 cells and 11,075 flops with the unit hierarchy
-       kept (``make synth-pnr``): ``rl_ora`` 27,006 (34.2%), ``rl_bira`` 16,752, ``rl_access``
-       11,687, ``rl_repair`` 9,542, the three collars 6,052, ``rl_sched`` 5,428 and ``rl_seq``
-       2,390. The largest single modules are ``rl_repair`` and the comparator lanes of the
-       256 x 32 and 64 x 21 memories (8,773 and 7,232 cells). With three memories and one slot the build
+       4 elements) synthesizes to 68,405 ASAP7 cells and 9,099 flops with the unit hierarchy
+       kept (``make synth-pnr``): ``rl_ora`` 17,329 (25.3%), ``rl_bira`` 16,938,
+       ``rl_access`` 12,677, ``rl_repair`` 8,852, ``rl_sched`` 5,265, the three collars 4,906
+       and ``rl_seq`` 2,428. The largest single modules are ``rl_repair`` (8,852 cells),
+       the top modules of ``rl_bira`` and ``rl_access`` without their submodules (7,485 and
+       7,314) and the spare pivot of ``rl_bira`` (7,224). With three memories and one slot the build
        parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
        netlist and lays each out from the same config and SDC: the memory side (the top
        level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),
        ``rl_ora``, ``rl_bira``, ``rl_access`` and ``rl_repair``. Paths between parts are not
-       timed. Every part port carries the full port budget of the SDC, counted from a
-       register clock pin inside the part.
+       timed. Every part port carries the full port budget of the SDC, counted from a flop
+       clock pin inside the part.
    * - The model has no eight-cell store limit
      - The reference model searches every spare assignment over all failing cells and has no
        store limit. This gives the verdict of the redundancy analysis by reasoning, not by a
@@ -113,26 +114,28 @@ Checks not yet run or not yet passing
    * - Check
      - State
    * - ``make pnr``
-     - Fails after three attempts, so the version stays below 1.0. In the third attempt the
-       port delays count from a register clock pin inside each part (see Synthesis and
-       layout in the README), on the RTL before the TAP shift counter (six flops in
-       ``rl_access``). ``rl_bira`` (15,465 cells), ``rl_access`` (11,955 cells) and
-       ``rl_repair`` (9,413 cells) are routed with no unrouted net, no router DRC violation
-       and positive setup and hold slack at both corners (figures in the README). ``rl_ora``
-       (27,006 cells) was placed, clock-tree synthesized (7 hold buffers) and globally
-       routed with +415.8 ps worst setup slack and +6.0 ps worst hold slack at the slow
-       corner, and its detailed routing was ended by the out-of-memory killer while the
-       machine also ran the CI checks. The memory side (13,913 cells and 3 macros) now
-       passes clock-tree synthesis with 64 hold buffers, where 2,848 were not enough before,
-       and after global routing it had +859.9 ps worst setup slack and -7.9 ps worst hold
-       slack at the fast corner, from a scheduler request register to a part output. The SDC
-       took the clock pin of the 256 x 32 macro as the reference of that part's port
-       budgets, and the clock tree reaches it 22 ps after the flops. Its detailed routing
-       was ended once by the out-of-memory killer, resumed, and stopped at 80% of its first
-       iteration (1,736 violations) to leave the machine to the CI run. The next steps are a
-       flop clock pin as the reference, and one or two parts at a time, because each
-       detailed routing needs 4 to 6 GB. Both netlist checks pass on the netlist of this run
-       (78,867 cells): the reset check from X in Icarus, and the March C- test with injected
+     - Fails, so the version stays below 1.0. Three attempts were made on earlier RTL and one
+       on the current RTL, with the port budgets counted from a flop clock pin (never an SRAM
+       macro) and hold repaired to a 20 ps margin at clock-tree synthesis. In that run the
+       memory side (16,239 cells and 3 macros) and ``rl_ora`` (17,255 cells) ran two at a
+       time on two cores each. The memory side passed clock-tree synthesis with 1,031 hold
+       buffers, and after global routing it had +844.8 ps worst core clock setup slack (WC),
+       +13.7 ps worst hold slack (BC, ``func_addr`` into the 64 x 21 macro), and TCK setup
+       +5,940.8 ps (WC) and hold +21.4 ps (BC). The -7.9 ps hold at BC of the earlier
+       attempt, from a macro clock pin as the reference, is gone at global routing.
+       ``rl_ora`` passed clock-tree synthesis with 137 hold buffers and after global routing
+       had +744.4 ps worst setup slack (WC) and +21.4 ps worst hold slack (BC). No part had a
+       setup or hold violation at either corner after global routing. The detailed routing of
+       both was stopped unfinished in its second iteration, at 50% with 2,519 violations on
+       the memory side and at 20% on ``rl_ora`` (3,378 and 4,052 violations after the first
+       iteration), so no part of the current RTL is routed, and ``rl_bira``, ``rl_access``
+       and ``rl_repair`` were not started. The best routed figures are from the third
+       attempt, on the RTL before the TAP shift counter and the rework of the collar
+       interface and the comparator lanes: ``rl_bira`` (15,465 cells), ``rl_access`` (11,955
+       cells) and ``rl_repair`` (9,413 cells) routed with no unrouted net, no router DRC
+       violation and positive slack at both corners, the lowest being hold +5.8 ps at BC on
+       ``rl_bira``. Both netlist checks pass on the 68,405-cell netlist of the run on the
+       current RTL: the reset check from X in Icarus, and the March C- test with injected
        faults (March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference
        from the model).
    * - Flop models of the netlist March C- test

@@ -205,24 +205,28 @@ Known issues with their best figures.
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops on the RTL before the eFuse image register stage, the per-memory collar interface and the shared lane rows (a run on the current RTL has not reached its netlist yet, see Known issues); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collar 2,227 cells and 425 flops, 64-bit serial collar 2,102 cells and 214 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface). Measured with the flow and settings of `make synth` on a table of one memory of each default kind, not on the 64-memory run | `make synth` flow (`syn/synth.sh`) on an 8-memory table |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. Summed over the default table: 43,384 in the 64 lanes (125,513 before). Counted by Yosys on one lane of each kind after `proc; opt; memory; techmap`, not by a full-size `make synth` (see Known issues) | Yosys on one lane per kind |
-| layout build size | under 40,000 cells for one layout run | 78,867 cells and 11,075 flops, +490.2 ps worst setup slack at the slow corner before placement, so it is laid out part by part | `make synth-pnr` |
-| layout | routed, no DRC, no negative slack at WC and BC | `rl_access`: 11,955 cells, every net routed, DRC 0, WC setup +636.4 ps and hold +70.3 ps, BC setup +1,341.9 ps and hold +7.6 ps. `rl_repair`: 9,413 cells, every net routed, DRC 0, WC setup +145.4 ps and hold +70.2 ps, BC setup +1,109.7 ps and hold +6.9 ps. `rl_bira`: 15,465 cells, every net routed, DRC 0, WC setup +429.7 ps and hold +68.3 ps, BC setup +1,306.2 ps and hold +5.8 ps. `rl_ora` and the memory side not routed (see Known issues) | `make pnr` |
-| netlist reset | every control output known after reset from X | passed (Icarus) | `make pnr` (`syn/netlist_reset.sh`) |
-| netlist March C- | the netlist test matches the model | passed: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
+| layout build size | under 40,000 cells for one layout run | 68,405 cells and 9,099 flops (`rl_ora` 17,329, `rl_bira` 16,938, `rl_access` 12,677, `rl_repair` 8,852, `rl_sched` 5,265, collars 4,906, `rl_seq` 2,428), +461.4 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | not met on the current RTL. The memory side and `rl_ora` were stopped in the second iteration of detailed routing (3,378 and 4,052 violations after the first). After global routing, the memory side (16,239 cells and 3 macros) had core clock setup +844.8 ps (WC) and hold +13.7 ps (BC), TCK setup +5,940.8 ps (WC) and hold +21.4 ps (BC), and `rl_ora` (17,255 cells, no TCK path) had setup +744.4 ps (WC) and hold +21.4 ps (BC), with no setup or hold violation at either corner. `rl_bira`, `rl_access` and `rl_repair` were not laid out on this RTL (see Known issues) | `make pnr` |
+| netlist reset | every control output known after reset from X | passed (Icarus) on the 68,405-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
+| netlist March C- | the netlist test matches the model | passed on the same netlist: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
 ## Synthesis and layout
 
 The flow is the stock OpenROAD flow for ASAP7, driven by `syn/config.mk` and one SDC
 (`syn/constraint.sdc`). The core clock has a 2,350 ps period (425 MHz) and TCK 10,000 ps,
 every port has a minimum and a maximum delay against its own clock, and the two clocks are
-asynchronous. The port delays count from the clock pin of one register inside the block, so
+asynchronous. The port delays count from the clock pin of one flop inside the block, so
 after clock-tree synthesis the logic outside is taken to sit behind the same clock tree, at
 each corner. Against an ideal clock edge the 50 ps minimum input delay failed hold by the
-whole insertion delay of the tree (about 250 ps at the slow corner). Timing is checked at
-the slow (WC) and fast (BC) corners. Synthesis uses the slang front end and keeps the unit
-hierarchy, so that ABC maps one unit at a time and the statistics give cells and flops per
-unit. The slang front end gives every instance a module of its own. A collar drives whole
-signals of its own collar interface and chain link, but each sequencer slot (`rl_seq`)
+whole insertion delay of the tree (about 250 ps at the slow corner). An SRAM macro is never
+the reference, because the tree reaches the macro clock pins about 20 ps after the flops and
+every hold requirement on a port would move by that much. Clock-tree synthesis repairs hold
+to 20 ps above zero (`HOLD_SLACK_MARGIN`), because the parasitics of global routing have
+taken up to 8 ps of hold slack at the fast corner after a repair to zero. Timing is checked
+at the slow (WC) and fast (BC) corners. Synthesis uses the slang front end and keeps the
+unit hierarchy, so that ABC maps one unit at a time and the statistics give cells and flops
+per unit. The slang front end gives every instance a module of its own. A collar drives
+whole signals of its own collar interface and chain link, but each sequencer slot (`rl_seq`)
 drives only its own elements of the slot interface, and the front end ties the other
 elements of such an output to x when the hierarchy is kept. That leaves several drivers on
 one net, so `syn/canonicalize.tcl` runs `syn/drop_x_drivers.py` on the elaborated design to
@@ -247,11 +251,11 @@ Their simulation models are in `syn/models`. The netlist testbench uses the mode
 If you change the memory table of the wrapper, change the `netlist` configuration of
 `dv/tb/tb_cfg_pkg.sv` and `syn/tb_netlist_reset.sv` with it.
 
-The layout build synthesizes to 78,867 cells (`make synth-pnr`), past the 40,000-cell line
-for one layout run, and three memories with one slot are already its smallest sensible
-size. `make pnr` therefore lays it out part by part from the same config and SDC. It
-synthesizes the wrapper once with the unit hierarchy kept, starts the two netlist checks in
-the background on that whole netlist, and cuts five parts out of it with
+The layout build synthesizes to 68,405 cells and 9,099 flops (`make synth-pnr`), past the
+40,000-cell line for one layout run, and three memories with one slot are already its
+smallest sensible size. `make pnr` therefore lays it out part by part from the same config
+and SDC. It synthesizes the wrapper once with the unit hierarchy kept, starts the two
+netlist checks in the background on that whole netlist, and cuts five parts out of it with
 `syn/pnr_cut.tcl`: the memory side (the top level with the three macros, the collars,
 `rl_sched`, `rl_seq` and the glue, where the four large units are removed and their
 connections become part ports), `rl_ora`, `rl_bira`, `rl_access` and `rl_repair`. Each part
@@ -259,15 +263,16 @@ runs floorplan, placement, clock tree, routing and finishing, two parts at a tim
 (`RL_PNR_PARTS`, `RL_PNR_JOBS` and `NUM_CORES` override the choice). Every part port carries
 the port delays of the SDC, and paths between parts are not timed. `syn/pnr_summary.py` then
 prints one line per part and a total: routed or not, router DRC count, worst setup and hold
-slack per corner, cell count and area. It fails on a missing report, a figure it cannot
-parse, an unrouted net, a DRC violation or a negative slack.
+slack per corner and per clock, cell count and area. It fails on a missing report, a figure
+it cannot parse, an unrouted net, a DRC violation or a negative slack.
 
-In the last `make pnr` run, with all five parts at once on four cores each,
-`rl_bira`, `rl_access` and `rl_repair` passed (figures under Measured results) and took 152,
-117 and 112 minutes. The detailed routing of `rl_ora` and of the memory side was ended by
-the out-of-memory killer, because the machine also ran the CI checks, so `make pnr` failed
-(see Known issues for the figures reached). A detailed routing needs 4 to 6 GB, so keep
-`RL_PNR_JOBS` at two or three on a machine of 24 GB.
+In the last `make pnr` run, on the current RTL, the memory side and `rl_ora` ran first, two
+parts at a time on two cores each. Both passed clock-tree synthesis (1,031 and 137 hold
+buffers) and global routing with positive setup and hold slack at both corners, and their
+detailed routing was stopped unfinished in its second iteration, so `make pnr` failed and
+the other three parts were not started (see Known issues for the figures reached). The
+detailed routing of the memory side needed up to 6.6 GB, so keep `RL_PNR_JOBS` at two on a
+machine of 24 GB that runs other work.
 
 ### Netlist checks
 
