@@ -87,10 +87,10 @@ First review
      - The smallest top level was past the place-and-route limit.
      - medium
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
-       a reduced build, part by part because the reduced build is still 78,867 cells
+       a reduced build, part by part because the reduced build is still 68,405 cells
        (``make synth-pnr``).
-     - not yet covered. ``make pnr`` routes ``rl_bira``, ``rl_access`` and ``rl_repair``
-       clean, the other parts not yet (see Known issues)
+     - not yet covered. ``make pnr`` routed ``rl_bira``, ``rl_access`` and ``rl_repair``
+       clean on earlier RTL, and no part of the current RTL yet (see Known issues)
    * - F12
      - Conservation was stated in events while one event makes many records.
      - medium
