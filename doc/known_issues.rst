@@ -167,18 +167,26 @@ Checks not yet run or not yet passing
        within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
        counts the other builds only.
    * - CI time
-     - The aim of 30 minutes on 8 cores and of 100 minutes on 2 cores is not yet shown by a
-       whole run. Two earlier attempts (compile groups and lighter C++ optimization, then
-       one pool of job slots with the targets side by side) left the best whole figure at
-       3,773 s and the latest at 6,940 s on 8 cores under load, most of it the C++ compile
-       of the two 64-memory builds (5,152 s and 5,165 s) and the mutant builds (``make
-       mutants`` 6,331 s). In the third, each testbench build compiles only the tests that
-       run on it, ccache reuses the objects that a mutant leaves unchanged, and the collars
-       are parameterized by memory kind instead of index. A whole ``.ci/run`` with it has
-       not been measured yet. The longest test, ``repair_campaign`` on the ``many`` build,
-       used 284 CPU s for its first 23 of about 88 iterations in ``make test`` (its runner
-       with ``--config many``, on a loaded machine), which puts it near the limit of 900 CPU s
-       per test.
+     - The aim is 30 minutes on 8 cores and under 100 minutes on 2 cores. One whole
+       ``.ci/run`` on a clean clone with nothing else running on 8 cores took 1,934 s
+       (32.2 minutes) and 14,456 CPU s, so both aims are missed, and a machine with 2 cores
+       would need at least 7,228 s (120 minutes), which is also the longest a CI run may
+       take. A run on 2 cores was not measured, because it would have needed those two hours
+       of an otherwise idle machine. Earlier attempts had cut the 64-memory builds from about
+       5,000 CPU s each to 596 (``many``) and 371 (``default``), and this one compiles the
+       test processes at ``-O0``, splits the long bounded proof per lane, and stops a
+       mutant's test at its first failed check. What is left is mostly simulation: 7,174 of
+       the 11,002 CPU s of ``make test`` are test runs, 5,414 of them the 137 tests of the
+       ``mixed`` build, which run at about 1,400 clock cycles per second. Profiling
+       ``serial_stuck_sweep`` puts about 85% of the time in the design's own evaluation each
+       cycle, led by the combination search of the spare analysis (``rl_bira_pivot``), the
+       count planes of the comparator lanes and the CRC loops of the eFuse image builder,
+       which Verilator evaluates every cycle whether or not they are busy. Line and
+       cover-point coverage adds a quarter to a third to each ``mixed`` test (``march_faults``
+       6.8 against 5.6 CPU s, ``serial_same_direction`` 15.9 against 11.9). The next cut has
+       to come from simulation speed of that logic, without a change in its function. The
+       longest single test, ``repair_campaign`` on ``many``, used 798 CPU s against the limit
+       of 900 CPU s per test.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence

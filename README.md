@@ -7,8 +7,9 @@ failing cell in a deduplicating fail log, analyses redundancy over two spare row
 columns per memory, and applies soft repairs from an eFuse image and from its own analysis.
 
 Version 0.9. Release 1.0 waits for a layout of every part with every net routed, no router
-DRC violation and no negative slack (`make pnr`). Three of the five layout parts pass, and
-the other two are listed with the other open items under Known issues.
+DRC violation and no negative slack (`make pnr`). Three of the five layout parts passed on
+earlier RTL, and no part of the current RTL has finished detailed routing yet. The open
+items are listed under Known issues.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -188,11 +189,24 @@ A CI machine may have only 2 cores, and there the time of `.ci/run` is its CPU t
 by two, so the checks are planned by the CPU seconds that `.ci/run` prints. A run on 2 cores
 must stay under about 12,000 CPU seconds to end within 100 minutes.
 
-The last whole `.ci/run` before the test selection and the compiler cache passed in 6,940 s
-on 8 cores while three layout parts ran on the same machine. Its targets took 1,030 s (lint),
-2,198 s (elab), 6,937 s (test), 3 s (coverage), 426 s (formal) and 6,331 s (mutants). The
-two 64-memory builds took 5,152 s and 5,165 s of it. A whole run of the current scripts has
-not been measured yet (see Known issues).
+One whole `.ci/run` of the current scripts on a clean clone, with an empty home folder and
+nothing else running on 8 cores, took 1,934 s and 14,456 CPU s, package installation
+included. Its targets took:
+
+| target | wall s | CPU s |
+| --- | --- | --- |
+| `make lint` | 63 | 158 |
+| `make elab` | 327 | 331 |
+| `make test` | 1,933 | 11,002 |
+| `make formal` | 224 | 499 |
+| `make mutants` | 1,179 | 2,462 |
+
+`make coverage` failed in that run on a script error (fixed since, and rerun on the data of
+the same test run it passed in 5 s). Of the 11,002 CPU s of `make test`, 310 went to
+Verilator, 3,480 to the C++ compile and 7,174 to the tests, 5,414 of them the 137 tests of
+the `mixed` build and 798 the repair campaign on `many`. The run was made before the tests
+of a minute or more were started first in their builds. A run on 2 cores has not been
+measured (see Known issues).
 
 ## Measured results
 
@@ -202,20 +216,20 @@ Known issues with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 153 of 153 | `make test` |
+| test suite | every test passes | 187 of 187 | `make test` |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
-| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,117 repairable by exhaustive search, 3,117 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
+| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,115 repairable by exhaustive search, 3,115 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
-| line and branch coverage | 90% each | 96.0% of lines, 93.7% of branches of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
-| cover points | every point hit | 90 of 90 | `make coverage` |
-| formal | every proof decides | 21 of 21 tasks passed: 13 unbounded proofs, 2 bounded proofs (depth 11 and 30) and 6 cover tasks | `make formal` |
+| line and branch coverage | 90% each | 96.1% of lines (2,686 of 2,796), 94.1% of branches (1,105 of 1,174) of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| cover points | every point hit | 91 of 91 | `make coverage` |
+| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 482 CPU s in all, the longest task 73 CPU s | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | 30 minutes | 6,940 s with the targets side by side while three layout parts ran (see Check times), 4,910 s in the run before. Best whole run 3,773 s, with the targets one at a time | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 1,934 s (32.2 minutes) and 14,456 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 14,456 CPU s it would take at least 7,228 s (120 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | no negative setup slack at 425 MHz, slow corner | 1,986,153 cells and 188,163 flops on the RTL before the eFuse image register stage, the per-memory collar interface and the shared lane rows (a run on the current RTL has not reached its netlist yet, see Known issues); worst setup slack +74.4 ps at the slow corner before placement, 0 ps total negative slack, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` (its timing step rerun on the netlist of that run) |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collar 2,227 cells and 425 flops, 64-bit serial collar 2,102 cells and 214 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface). Measured with the flow and settings of `make synth` on a table of one memory of each default kind, not on the 64-memory run | `make synth` flow (`syn/synth.sh`) on an 8-memory table |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. Summed over the default table: 43,384 in the 64 lanes (125,513 before). Counted by Yosys on one lane of each kind after `proc; opt; memory; techmap`, not by a full-size `make synth` (see Known issues) | Yosys on one lane per kind |
