@@ -51,8 +51,12 @@ Design
        entries, two retest holders and two result-store entries. The lanes now keep 8 rows
        at their own width (one bit for a serial lane), shared by the queue and the retest
        counts, and take the context that all lanes of a slot share from the slot's delay
-       line. ``make synth`` has not yet given a netlist of the current RTL: a full-size run
-       started on it was still in Yosys when this version was committed. Counted by Yosys on
+       line. ``make synth`` has not yet given a netlist of the current RTL. Two full-size
+       runs were started on it, and the second was still mapping gates in Yosys after
+       three hours when this version was committed. The flow's hierarchical synthesis
+       makes a module of every instance (``rl_ora_lane$rl_top.u_ora.g_lane[22].u_lane``),
+       so ABC maps each of the 64 lanes and 64 collars on its own even though they come in
+       a few kinds. Counted by Yosys on
        one lane of each kind (after ``proc``, ``opt``, ``memory`` and ``techmap``), a 144-bit
        lane has 1,478 flop bits and the 64 lanes of the default table 43,384, which with the
        other units at their last measured size puts the block near 106,000 flops. That is an
