@@ -52,8 +52,9 @@ Design
        at their own width (one bit for a serial lane), shared by the queue and the retest
        counts, and take the context that all lanes of a slot share from the slot's delay
        line. ``make synth`` has not yet given a netlist of the current RTL. Two full-size
-       runs were started on it, and the second was still mapping gates in Yosys after
-       three hours when this version was committed. The flow's hierarchical synthesis
+       runs were started on it, and the second was still mapping gates in Yosys nearly three
+       hours after its start (37 minutes of which it was suspended while the CI time was
+       measured) when this version was committed. The flow's hierarchical synthesis
        makes a module of every instance (``rl_ora_lane$rl_top.u_ora.g_lane[22].u_lane``),
        so ABC maps each of the 64 lanes and 64 collars on its own even though they come in
        a few kinds. Counted by Yosys on
