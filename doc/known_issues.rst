@@ -45,29 +45,19 @@ Design
        word of one value, so a transition fault that corrupts a passing content also keeps
        the wrong value itself and is located at its own bit.
    * - Size of the block
-     - At full size the block synthesized to 188,163 flops and 1,986,153 cells
-       (``make synth``, see below), against about 110,000 flops and 400,000 cells planned.
-       The comparator lanes held 125,513 flops then, 4,926 in a 144-bit lane with 12 queue
-       entries, two retest holders and two result-store entries. The lanes now keep 8 rows
-       at their own width (one bit for a serial lane), shared by the queue and the retest
-       counts, and take the context that all lanes of a slot share from the slot's delay
-       line. ``make synth`` has not yet given a netlist of the current RTL. Two full-size
-       runs were started on it, and the second was still mapping gates in Yosys nearly three
-       hours after its start (37 minutes of which it was suspended while the CI time was
-       measured) when this version was committed. The flow's hierarchical synthesis
-       makes a module of every instance (``rl_ora_lane$rl_top.u_ora.g_lane[22].u_lane``),
-       so ABC maps each of the 64 lanes and 64 collars on its own even though they come in
-       a few kinds. Counted by Yosys on
-       one lane of each kind (after ``proc``, ``opt``, ``memory`` and ``techmap``), a 144-bit
-       lane has 1,478 flop bits and the 64 lanes of the default table 43,384, which with the
-       other units at their last measured size puts the block near 106,000 flops. That is an
-       estimate, not a synthesis result. A collar, synthesized with the settings of ``make
-       synth`` on a table of one memory of each default kind, has 2,227 cells and 425 flops
-       at 144 bits (parallel) and 2,102 cells and 214 flops at 64 bits (serial). In the
-       full-size run the 64 collars took 707,297 cells, about 11,000 each, because each
-       collar was a module with ports for the requests and read data of all 64 memories.
-       The fail arbiter is sized at the widest parallel lane (144 bits in the default
-       build).
+     - At full size the current RTL synthesizes to 1,032,052 cells and 111,473 flops
+       (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
+       flops are about at the budget and the cells 2.6 times over it. The units are
+       ``rl_ora`` 485,046 cells (50,993 flops), ``rl_bira`` 170,433 (23,124), ``rl_repair``
+       125,481 (8,893), the 64 collars 104,870 (14,712), ``rl_sched`` 73,872 (7,497),
+       ``rl_seq`` 41,956 (2,688) and ``rl_access`` 30,388 (3,564). Before the lane and
+       collar rework the block was 1,986,153 cells and 188,163 flops, with 125,513 flops in
+       the lanes and about 11,000 cells per collar. The lanes now keep 8 rows at their own
+       width, shared by the queue and the retest counts, and a 144-bit lane is about 13,200
+       cells and 1,478 flops. Most of the remaining cells are logic, not storage: a
+       144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,039
+       cells for 2,417 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
+       No further area work was done after this figure.
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 68,405 ASAP7 cells and 9,099 flops with the unit hierarchy
@@ -224,4 +214,7 @@ Checks not yet run or not yet passing
        had +301.7 ps worst setup slack. The widest structures timed alone at full size had
        positive slack (64-entry fail log +1,101.4 ps, 144-bit comparator lane +761.7 ps,
        group admission +895.0 ps, analysis event update +1,085.3 ps, 64-lane fail arbiter
-       +1,381.1 ps between its registers).
+       +1,381.1 ps between its registers). A run on the current RTL reached its netlist after
+       189 minutes in Yosys (37 of them suspended), with 1,032,052 cells and 111,473 flops
+       (see Size of the block). Its slow-corner timing in OpenSTA had not finished when this
+       version was committed, so the current RTL has no full-size timing figure yet.
