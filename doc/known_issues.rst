@@ -216,5 +216,7 @@ Checks not yet run or not yet passing
        group admission +895.0 ps, analysis event update +1,085.3 ps, 64-lane fail arbiter
        +1,381.1 ps between its registers). A run on the current RTL reached its netlist after
        189 minutes in Yosys (37 of them suspended), with 1,032,052 cells and 111,473 flops
-       (see Size of the block). Its slow-corner timing in OpenSTA had not finished when this
-       version was committed, so the current RTL has no full-size timing figure yet.
+       (see Size of the block). OpenSTA at the slow corner, on the same terms (data pins
+       only, before placement, reset paths left to the layout), gives +287.1 ps worst setup
+       slack and 0 ps total negative slack, the worst paths between the CRC registers of
+       the eFuse image builder.

@@ -230,7 +230,7 @@ Known issues with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 1,934 s (32.2 minutes) and 14,456 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 14,456 CPU s it would take at least 7,228 s (120 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | not met: 1,032,052 cells and 111,473 flops on the current RTL (per unit under Full-size synthesis). Slow-corner timing of this netlist had not finished when this version was committed; the last figure, +74.4 ps worst setup slack before placement with the unbuffered reset paths left to the layout, is from a netlist of older RTL (see Known issues) | `make synth` |
+| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the current RTL (per unit under Full-size synthesis). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collar 2,227 cells and 425 flops, 64-bit serial collar 2,102 cells and 214 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface). Measured with the flow and settings of `make synth` on a table of one memory of each default kind, not on the 64-memory run | `make synth` flow (`syn/synth.sh`) on an 8-memory table |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. Summed over the default table: 43,384 in the 64 lanes (125,513 before). Counted by Yosys on one lane of each kind after `proc; opt; memory; techmap`, not by a full-size `make synth` (see Known issues) | Yosys on one lane per kind |
 | layout build size | under 40,000 cells for one layout run | 68,405 cells and 9,099 flops (`rl_ora` 17,329, `rl_bira` 16,938, `rl_access` 12,677, `rl_repair` 8,852, `rl_sched` 5,265, collars 4,906, `rl_seq` 2,428), +461.4 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
@@ -276,6 +276,10 @@ every reset flop without a buffer tree until placement. The layout times them.
 | `rl_seq` | 41,956 | 2,688 | 4,519.0 |
 | `rl_access` | 30,388 | 3,564 | 3,774.5 |
 | total | 1,032,052 | 111,473 | 126,941.7 |
+
+OpenSTA at the slow corner, before placement and with the reset paths left to the layout,
+gives +287.1 ps worst setup slack and 0 ps total negative slack at 425 MHz. The worst paths
+run between the CRC registers of the eFuse image builder (`u_repair/u_image`).
 
 A 144-bit comparator lane is about 13,200 cells and 1,478 flops, and the fail arbiter
 (`rl_ora_arb`) 98,039 cells and 2,417 flops. Yosys took 189 minutes (37 of them suspended), because the flow's
