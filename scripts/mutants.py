@@ -429,20 +429,8 @@ def run_to_first_failure(runner, test, args, pool):
         return False, f"stopped at the first failed check: {failed_check}", elapsed, cpu
 
     # Judge a run that ended by itself as the test runner does
-    text = log.read_text(errors="replace")
-    if config in runner.UNITS:
-        summary = re.search(r"^(\d+) passed, (\d+) failed$", text, re.M)
-        if summary and summary.group(2) == "0" and code == 0:
-            return True, "", elapsed, cpu
-        return False, summary.group(0) if summary else f"exit code {code}, no summary line", \
-            elapsed, cpu
-    verdict = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL.*)$", text, re.M)
-    if verdict and verdict.group(1) == "PASS" and code == 0:
-        return True, "", elapsed, cpu
-    if verdict and verdict.group(1) != "PASS":
-        return False, verdict.group(1)[len("FAIL: "):], elapsed, cpu
-    errors = [line for line in text.splitlines() if "%Error" in line or "Assertion" in line]
-    return False, errors[0] if errors else f"exit code {code}, no result line", elapsed, cpu
+    passed, reason = runner.judge(name, config, log.read_text(errors="replace"), code)
+    return passed, reason, elapsed, cpu
 
 
 def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally):

@@ -476,22 +476,27 @@ def run_one(test, args, jobs):
             handle.write(f"\nrun_tests: {reason}\n")
         return name, config, seed, False, reason, elapsed, [], cpu
     text = log.read_text(errors="replace")
+    passed, reason = judge(name, config, text, code)
+    worst = [] if config in UNITS else [
+        int(m) for m in re.findall(r"^bad-command worst case: (\d+) cycles", text, re.M)]
+    return name, config, seed, passed, reason, elapsed, worst, cpu
+
+
+def judge(name, config, text, code):
+    """Return whether a test that ended by itself passed, from its log and exit code, and the
+    reason when it did not."""
     if config in UNITS:
         summary = re.search(r"^(\d+) passed, (\d+) failed$", text, re.M)
         if summary and summary.group(2) == "0" and code == 0:
-            return name, config, seed, True, "", elapsed, [], cpu
-        reason = summary.group(0) if summary else f"exit code {code}, no summary line"
-        return name, config, seed, False, reason, elapsed, [], cpu
+            return True, ""
+        return False, summary.group(0) if summary else f"exit code {code}, no summary line"
     verdict = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL.*)$", text, re.M)
-    worst = [int(m) for m in re.findall(r"^bad-command worst case: (\d+) cycles", text, re.M)]
     if verdict and verdict.group(1) == "PASS" and code == 0:
-        return name, config, seed, True, "", elapsed, worst, cpu
+        return True, ""
     if verdict and verdict.group(1) != "PASS":
-        reason = verdict.group(1)[len("FAIL: "):]
-    else:
-        errors = [l for l in text.splitlines() if "%Error" in l or "Assertion" in l]
-        reason = errors[0] if errors else f"exit code {code}, no result line"
-    return name, config, seed, False, reason, elapsed, worst, cpu
+        return False, verdict.group(1)[len("FAIL: "):]
+    errors = [line for line in text.splitlines() if "%Error" in line or "Assertion" in line]
+    return False, errors[0] if errors else f"exit code {code}, no result line"
 
 
 def merge_coverage(args, results):
