@@ -250,18 +250,19 @@ Register map
 ------------
 
 All registers are 32 bits. Offsets are byte addresses. Reserved bits read 0 and are
-ignored on write. RW registers take byte strobes. WO registers read 0. A WC register is
+ignored on write, except in ``CMD``, where a reserved bit that is set rejects the command
+(see Commands). RW registers take byte strobes. WO registers read 0. A WC register is
 cleared whole by any write, whatever its data and strobes. In a RW1C register, a write of
 1 clears the bit, and the byte strobe of that bit must be set. A write needs
 ``pprot[0] = 1``, and a write to a WO register (``CMD``, ``ABORT``, ``CSTAT_POP``,
-``LOG_POP``) needs all of ``pstrb``. Any access to an
-unmapped offset, a write to an RO register, an unprivileged write, or a write to a WO
-register without all strobes completes with ``pslverr``, records ``BAD_ADDRESS`` in the
-error register and changes nothing else. A read of an unmapped offset returns 0. A write
-to a locked register completes with
+``LOG_POP``) needs all of ``pstrb``. Any access to an unmapped offset, a write to an RO
+register, an unprivileged write, or a write to a WO register without all strobes completes
+with ``pslverr``, records ``BAD_ADDRESS`` in the error register and changes nothing else.
+A read of an unmapped offset returns 0. A write to a locked register completes with
 ``pslverr``, records ``LOCKED`` in the error register and changes nothing else. An
-unprivileged write to a locked register is reported as ``BAD_ADDRESS``. The "Lock" column marks the registers locked from the acceptance of a command
-until the last queued or running command has ended (the autostart sequence included).
+unprivileged write to a locked register is reported as ``BAD_ADDRESS``. The "Lock" column
+marks the registers locked from the acceptance of a command until the last queued or
+running command has ended (the autostart sequence included).
 
 .. list-table::
    :header-rows: 1
@@ -421,7 +422,8 @@ until the last queued or running command has ended (the autostart sequence inclu
      - RO
      -
      - 0
-     - Pass/fail flags of memories 0 to 31 and 32 to 63 (1 = failed)
+     - Pass/fail flags of memories 0 to 31 and 32 to 63, as on ``mem_fail`` (1 = failed
+       a compare in the last run that included the memory)
    * - 0x068, 0x06C
      - ``TESTED_LO``, ``TESTED_HI``
      - RO
