@@ -25,8 +25,10 @@ Design
        the specification), so a single stuck cell and two faulty bits in one word end
        repairable at ``done``. A memory that needs a third round, or that a run started by
        software leaves unconfirmed, still needs its group run again after the merged apply.
-       ``poweron_confirm`` and ``poweron_confirm_wrong`` test the rounds, the second with
-       two faulty bits in one word.
+       ``poweron_confirm``, ``poweron_serial_stuck`` and ``poweron_two_bits`` test the
+       rounds with one stuck cell and with two faulty bits in one word, and
+       ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
+       ``done``.
    * - Confirmation rounds can flag good spares
      - A fault that the serial location rule places at a good bit fails again in the next
        power-on confirmation round, on the line of the spare that the analysis put on that
@@ -85,10 +87,14 @@ Design
        receiver that holds to the rule that valid stays high until ready must be cleared
        with the block. The record was asked to be discarded, so no count covers it.
    * - ``ABORTED`` on a completed command
-     - An abort performed in the cycle a command ends, or too late to stop its last step,
-       still makes the command post ``ABORTED`` while its results are complete (for
-       example a ``FUSE_LOAD`` with ``FUSE_STATUS[0]`` set). Software must read the
-       results, not only the completion code, after an abort.
+     - An abort performed too late to stop the last step of a command, but before the cycle
+       in which the command ends, still makes it post ``ABORTED`` while its results are
+       complete (for example a ``FUSE_LOAD`` with ``FUSE_STATUS[0]`` set), as the
+       specification states under Commands. Software must read the results, not only the
+       completion code, after an abort. An abort in the cycle in which the command ends
+       leaves its own status. ``abort_race`` and ``meet_abort_end`` sweep the abort across
+       the end of a run and accept either status at every point, so the cycle at which the
+       status changes and the results of a late-aborted command are not checked.
    * - eFuse acknowledge must be a pulse
      - An abort or the 256-cycle time-out withdraws ``fuse_req`` without an acknowledge. An
        acknowledge still high when the next request starts is taken for that request, so
