@@ -146,11 +146,11 @@ Checks not yet run or not yet passing
        assignments, and in a large netlist a flop can take the new value of the flop before
        it, so data skips a stage. ``syn/netlist_march.sh`` therefore compiles nonblocking
        models of the 33 sequential cells, written at build time by ``syn/seq_models.py``, in
-       place of the library's sequential-cell file. Compared with the library models in
-       Icarus under random inputs, every cell matches except ``DFFASRHQNx1`` when SETN is
-       released while RESETN is still low, a case that the layout netlist cannot reach
-       because one of the two pins is tied high on every such flop. The netlist reset check
-       runs in Icarus with the library models.
+       place of the library's sequential-cell file. In a comparison with the library models
+       in Icarus under random inputs, run by hand and not by a make target, every cell
+       matches except ``DFFASRHQNx1`` when SETN is released while RESETN is still low, a
+       case that the layout netlist cannot reach because one of the two pins is tied high on
+       every such flop. The netlist reset check runs in Icarus with the library models.
    * - Bounded formal proofs
      - Two properties of ``make formal`` are proved only to a bound (see Formal proofs in
        Verification): per-key conservation in the fail log holds for 11 cycles after reset,
@@ -164,9 +164,9 @@ Checks not yet run or not yet passing
        records that the model predicts.
    * - Coverage of the 64-memory builds
      - The ``many`` and ``default`` testbench builds run without coverage instrumentation,
-       because instrumented they come to about 370 MB of C++ each, which does not compile
-       within the CI time. Their tests run in ``make test`` as before, and ``make coverage``
-       counts the other builds only.
+       because instrumented they came to about 370 MB of C++ each in ``make test``, which
+       does not compile within the CI time. Their tests run in ``make test`` as before, and
+       ``make coverage`` counts the other builds only.
    * - CI time
      - The aim is 30 minutes on 8 cores and under 100 minutes on 2 cores. One whole
        ``.ci/run`` on a clean clone with nothing else running on 8 cores took 1,934 s
@@ -174,55 +174,46 @@ Checks not yet run or not yet passing
        would need at least 7,228 s (120 minutes), which is also the longest a CI run may
        take. A run on 2 cores was not measured, because it would have needed those two hours
        of an otherwise idle machine. Earlier attempts had cut the 64-memory builds from about
-       5,000 CPU s each to 596 (``many``) and 371 (``default``), and this one compiles the
-       test processes at ``-O0``, splits the long bounded proof per lane, and stops a
-       mutant's test at its first failed check. What is left is mostly simulation: 7,174 of
-       the 11,002 CPU s of ``make test`` are test runs, 5,414 of them the 137 tests of the
-       ``mixed`` build, which run at about 1,400 clock cycles per second. Profiling
-       ``serial_stuck_sweep`` puts about 85% of the time in the design's own evaluation each
-       cycle, led by the combination search of the spare analysis (``rl_bira_pivot``), the
-       count planes of the comparator lanes and the CRC loops of the eFuse image builder,
-       which Verilator evaluates every cycle whether or not they are busy. Line and
-       cover-point coverage adds a quarter to a third to each ``mixed`` test (``march_faults``
-       6.8 against 5.6 CPU s, ``serial_same_direction`` 15.9 against 11.9). The next cut has
-       to come from simulation speed of that logic, without a change in its function. The
-       longest single test, ``repair_campaign`` on ``many``, used 798 CPU s against the limit
-       of 900 CPU s per test.
+       5,000 s each in an earlier ``.ci/run`` to 596 (``many``) and 371 (``default``) CPU s
+       in ``make test``, and this one compiles the test processes at ``-O0``, splits the
+       long bounded proof per lane, and stops a mutant's test at its first failed check.
+       What is left is mostly simulation: 7,174 of the 11,002 CPU s of ``make test`` are
+       test runs, 5,414 of them the 137 tests of the ``mixed`` build. A profile of
+       ``serial_stuck_sweep``, taken by hand and not by a make target, puts about 85% of the
+       time in the design's own evaluation each cycle, led by the combination search of the
+       spare analysis (``rl_bira_pivot``), the count planes of the comparator lanes and the
+       CRC loops of the eFuse image builder, which Verilator evaluates every cycle whether or
+       not they are busy. Line and cover-point coverage adds a quarter to a third to each
+       ``mixed`` test (``march_faults`` 6.8 against 5.6 CPU s, ``serial_same_direction``
+       15.9 against 11.9). The times without coverage were measured by hand with the test
+       runner, because ``make test`` always builds with coverage. The next cut has to come
+       from simulation speed of that logic, without a change in its function. The longest
+       single test, ``repair_campaign`` on ``many``, used 798 CPU s against the limit of
+       900 CPU s per test (``make test``).
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence
        proof with eqy or mcy.
-   * - ``make synth`` at full size
-     - The first full-size run, with the unit hierarchy and every lane kept, took
-       192 minutes in Yosys on the shared machine, on the RTL before the eFuse image builder
-       gained its register stage. It gives 1,986,153 cells and 188,163 flops (area
-       222,740 um^2): ``rl_ora`` 842,803 cells and 125,513 flops, the 64 collars 707,297
-       and 17,200, ``rl_bira`` 166,642 and 22,996, ``rl_repair`` 126,773 and 8,824,
-       ``rl_sched`` 72,864 and 7,497, ``rl_seq`` 42,043 and 2,688, ``rl_access`` 27,725
-       and 3,443. That is far past the planned 110,000 flops and 400,000 cells, mostly in
-       the comparator lanes (4,926 flops for a 144-bit lane) and the collars. OpenSTA at
-       the slow corner, data pins only and before placement, gives -3,359.9 ps worst setup
-       slack (total -126,952,904 ps) with every listed worst path on the synchronous reset
-       net from the core reset synchronizer, which reaches the data pins of every reset flop
-       unbuffered before placement. The timing script of ``make synth`` was meant to leave
-       the reset paths to the layout, but its false path named the synchronizer nets only,
-       not the combined unit reset. With that fixed (every path from the synchronizer or
-       through the soft-reset and unit-reset nets is left to the layout), the same netlist
-       times at +74.4 ps worst setup slack and 0 ps total negative slack, the worst path
-       running from the scanned memory index to the CRC word in the eFuse image builder,
-       the path that its register stage has since cut. That figure is before placement, with
-       no wire load and no reset tree. Two later runs on newer RTL were stopped before their
-       netlist to leave the machine to the CI runs and the layout (the second after about 100
-       minutes, in memory mapping), so the image builder change is measured only alone: the
-       merged eFuse image builder failed at 64 memories (-18.4 ps between registers, where
-       the scanned memory select fed three chained CRC-32 steps), and after its register
-       stage ``rl_repair`` inside ``rl_top`` at full size, with the other units left empty,
-       had +301.7 ps worst setup slack. The widest structures timed alone at full size had
-       positive slack (64-entry fail log +1,101.4 ps, 144-bit comparator lane +761.7 ps,
-       group admission +895.0 ps, analysis event update +1,085.3 ps, 64-lane fail arbiter
-       +1,381.1 ps between its registers). A run on the current RTL reached its netlist after
-       189 minutes in Yosys (37 of them suspended), with 1,032,052 cells and 111,473 flops
-       (see Size of the block). OpenSTA at the slow corner, on the same terms (data pins
-       only, before placement, reset paths left to the layout), gives +287.1 ps worst setup
-       slack and 0 ps total negative slack, the worst paths between the CRC registers of
-       the eFuse image builder.
+   * - Full-size timing before placement only
+     - ``make synth`` was run once on the current RTL, outside CI, and took 189 minutes in
+       Yosys (37 of them suspended). At the slow corner its OpenSTA step gives +287.1 ps
+       worst setup slack and 0 ps total negative slack at 425 MHz, the worst paths between
+       the CRC registers of the eFuse image builder. That figure has no wire load and no
+       clock tree, and it leaves out every path from the reset synchronizer or through the
+       unit-reset and soft-reset nets, because those nets reach every reset flop unbuffered
+       until placement. The full-size design is never placed, so hold, the fast corner and
+       the reset paths are timed only in the parts of the layout build (``make pnr``), never
+       at full size. Its cell count is over the budget (see Size of the block).
+   * - Whole CI run
+     - The ``.ci/run`` whose figures the README gives failed, because ``make coverage``
+       stopped on a script error. After the fix, ``make coverage`` passed on the data of
+       the same test run, but no later whole ``.ci/run`` has been recorded. The test runner
+       and the mutant run were changed after that run. The tests of a minute or more now
+       start first in their builds, and both judge a finished test in one function.
+   * - Fuse image with a CRC error merged with new repairs
+     - This corner case has no test of its own. ``apply_status`` applies the fuse image
+       alone after a load that failed its CRC and expects ``NO_FUSE_IMAGE``,
+       ``defect_fuse_image`` checks that such a load adds no defective flag, and
+       ``autostart_merge`` merges new repairs after a power-on load of a blank image. A
+       ``REPAIR_APPLY`` with merge after a load that failed its CRC, in which the merge
+       must take no spare from that image, is not run by any test.
