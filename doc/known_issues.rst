@@ -49,15 +49,15 @@ Design
    * - Size of the block
      - At full size the current RTL synthesizes to 1,032,052 cells and 111,473 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
-       flops are about at the budget and the cells 2.6 times over it. The units are
+       flops are about 1% and the cells 2.6 times over the budget. The units are
        ``rl_ora`` 485,046 cells (50,993 flops), ``rl_bira`` 170,433 (23,124), ``rl_repair``
        125,481 (8,893), the 64 collars 104,870 (14,712), ``rl_sched`` 73,872 (7,497),
        ``rl_seq`` 41,956 (2,688) and ``rl_access`` 30,388 (3,564). Before the lane and
-       collar rework the block was 1,986,153 cells and 188,163 flops, with 125,513 flops in
-       the lanes and about 11,000 cells per collar. The lanes now keep 8 rows at their own
-       width, shared by the queue and the retest counts, and a 144-bit lane is about 13,200
-       cells and 1,478 flops. Most of the remaining cells are logic, not storage: a
-       144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,039
+       collar rework ``make synth`` gave 1,986,153 cells and 188,163 flops, with 125,513
+       flops in the lanes and about 11,000 cells per collar. The lanes now keep 8 rows at
+       their own width, shared by the queue and the retest counts, and a 144-bit lane is
+       about 13,200 cells and 1,478 flops. Most of the remaining cells are logic, not
+       storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,039
        cells for 2,417 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
        No further area work was done after this figure.
    * - Layout is made part by part
