@@ -157,9 +157,9 @@ Corner cases and bad input
    * - A fault that fails only on retest
      - ``retest_only``, ``lane_retest_only_lanes``
    * - A fuse image with a CRC error merged with new repairs
-     - No single test. ``apply_status`` loads an image that fails its CRC and then applies
-       the fuse repairs alone, and ``autostart_merge`` merges new repairs in a power-on
-       sequence that starts from a blank fuse image
+     - No single test (see Known issues). ``apply_status`` loads an image that fails its
+       CRC and then applies the fuse repairs alone, and ``autostart_merge`` merges new
+       repairs in a power-on sequence that starts from a blank fuse image
    * - Intermittent cells
      - ``retest_intermittent``, ``serial_intermittent``, ``diagnosis_campaign``
    * - Corrupted fuse images (CRC, header, range, missing acknowledge)
@@ -230,8 +230,9 @@ sweep.
    * - ``ABORT`` at every point of a ``REPAIR_APPLY`` chain shift, commands queued behind
      - Old or new repairs in every collar together
      - ``meet_abort_chain``
-   * - ``ABORT`` in the cycle a run ends, a command queued behind
-     - Own status, queue flushed
+   * - ``ABORT`` swept across the end of a run, a command queued behind
+     - Own status or ``ABORTED`` at every point, both seen, queue flushed. The cycle at
+       which the status changes is not checked
      - ``meet_abort_end``
    * - ``ABORT`` at every cycle of a run whose reads all fail
      - Reads in flight are logged, one record per read
@@ -423,9 +424,10 @@ run outside CI, because the synthesis and the layout take hours on the shared ma
        latch cell fails the build
      - yes
    * - ``make test``
-     - Every row of the test list on its configuration and seed, 900 s per test. It fails on
-       a failing test that ``dv/tests/known_failures.txt`` does not list and on a
-       configuration that does not build. It prints the worst bad-command time of the run
+     - Every row of the test list on its configuration and seed, 900 CPU seconds per
+       test. It fails on a failing test that ``dv/tests/known_failures.txt`` does not list
+       and on a configuration that does not build. It prints the worst bad-command time
+       of the run
      - yes
    * - ``make coverage``
      - The line, branch and cover-point report over the coverage builds, which are every
@@ -464,8 +466,8 @@ exclusion that matches no point, and on a test that left no data. Every exclusio
 to ``build/sim/coverage_report.txt``.
 
 Note that the 64-memory builds are not instrumented, so their tests add nothing to the
-coverage figures. Instrumented, they come to about 370 MB of C++ each, which does not
-compile within the CI time.
+coverage figures. Instrumented, they came to about 370 MB of C++ each in ``make test``,
+which does not compile within the CI time.
 
 Mutants
 ~~~~~~~
@@ -494,15 +496,15 @@ The mutants of rows 17 and 31 reorder delayed-assignment members of the generate
 class, and that of row 27 renames a trigger member, whose name is a hash of its expression.
 Every object includes that class, so none of their objects comes from the compiler cache.
 A mutant whose generated headers differ from those of the clean build is therefore compiled
-with its evaluation code at ``-O0`` instead of ``-O1``. This takes about 190 CPU seconds
-for each of these rows instead of about 390. Their tests run slower at ``-O0``, but each of
-them fails within 60,000 cycles.
+with its evaluation code at ``-O0`` instead of ``-O1``. In ``make mutants`` this took
+about 190 CPU seconds for each of these rows instead of about 390, and each of their tests,
+slower at ``-O0``, failed within 60,000 cycles.
 
 Where the test list holds a shorter test that kills a row's mutant, the row names that test,
-so that the clean run is short as well. Row 16 names ``serial_same_direction``, which trips
-the serial latency assertion of the collar checker about 1,950 cycles in and passes without
-the mutant in 93,000 cycles. ``serial_stuck_sweep`` with seed 3, which it named before, takes
-1.1 million cycles.
+so that the clean run is short as well. Row 16 names ``serial_same_direction``, which in
+``make mutants`` trips the serial latency assertion of the collar checker about 1,950 cycles
+in and passes without the mutant in 93,000 cycles. ``serial_stuck_sweep`` with seed 3,
+which it named before, takes 1.1 million cycles in ``make test``.
 
 One run of ``make mutants`` with three job slots, on a machine shared with other builds,
 killed 28 rows, left rows 6 and 11 as their waivers state, and used 2,547 CPU seconds: 595
@@ -513,10 +515,10 @@ Formal proofs
 -------------
 
 The invariants that simulation misses most easily are proved with SymbiYosys on small
-instances of the units. Each proof drives a unit through its own ports from a harness in
-``formal/``. The harness plays the neighbouring units with free inputs, keeps only the rules
-that those units guarantee by design, and states each property as a one-expression check on
-registered state. The same properties are written as concurrent assertions in the bound
+instances of the units, two of them only to a bound (see Proofs and depths). Each proof
+drives a unit through its own ports from a harness in ``formal/``. The harness plays the
+neighbouring units with free inputs, keeps only the rules that those units guarantee by
+design, and states each property as a one-expression check on registered state. The same properties are written as concurrent assertions in the bound
 checkers (``rtl/checkers``), which run in every top-level test of ``make test``.
 
 Running the proofs
@@ -635,7 +637,9 @@ order and stalls at will, reads stop two cycles after a lane raises its hold (th
 operation register and the lane request register), and the arbiter takes only what a lane
 offers and frees what it took. The completion proof also asserts the order of the commands
 in the executor queue (sequence number, opcode and source of every waiting entry and of the
-running command), because the k-induction needs these invariants to close. They are proved together with the properties and are never assumed.
+running command), because the k-induction needs these invariants to close. They are
+proved together with the properties and are never assumed.
+
 The retest proof plays the sequencer as seen from one lane. After a read, or after the
 second read of a double read, nothing is sent until its results are known. A group whose
 reads all passed sends its next read 3 cycles after its last compare at the earliest. A
