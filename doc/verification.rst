@@ -687,13 +687,47 @@ Assertions in simulation
 What was run and what was not
 -----------------------------
 
-The README gives, under Measured results, the figures of the last run of each target with
-the target that measured them. They come from one ``.ci/run`` of the merged tree for the six
-CI targets, and from the last runs of ``make synth``, ``make synth-pnr`` and ``make pnr``.
-A target that was missed is listed in Known issues with its best figure.
+The README gives, under Measured results, the last figure of each target with the target
+that measured it. Where a target was missed, Known issues gives its best figure.
 
-The following is not run by any target:
+In CI
+~~~~~
 
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make formal`` and ``make mutants``. Their figures come from one whole ``.ci/run`` of the
+current RTL on a clean clone, on 8 cores with nothing else running. That run failed in
+``make coverage`` on a script error, and after the fix ``make coverage`` was run again by
+hand on the data of the same test run and passed (see Whole CI run in Known issues).
+
+By hand only
+~~~~~~~~~~~~
+
+These checks run outside CI, because they take hours or a machine of their own:
+
+* ``make synth`` at full size. It has finished once on the current RTL, after 189 minutes
+  in Yosys. Its timing is before placement and at the slow corner only.
+* ``make synth-pnr``, on the layout build.
+* ``make pnr``, which also runs the two netlist checks on the synthesized netlist of the
+  layout build: the reset from X in Icarus, and ``march_faults`` on the ``netlist``
+  configuration under Verilator. In its run on the current RTL the memory side and
+  ``rl_ora`` were stopped in detailed routing, ``rl_bira``, ``rl_access`` and
+  ``rl_repair`` were not started, and both netlist checks passed.
+
+A few figures of Known issues come from runs that no target makes: the comparison of the
+nonblocking flop models with the library models in Icarus, a profile of
+``serial_stuck_sweep``, and the CPU time of tests built without coverage.
+
+Not run
+~~~~~~~
+
+The following is not run by any target or by hand:
+
+* ``.ci/run`` on a machine with 2 cores. At the CPU time of the 8-core run it would take at
+  least two hours of an otherwise idle machine, so the 2-core time is only estimated from
+  the CPU seconds that ``.ci/run`` printed.
+* Placement, routing and any timing after placement of the full-size design, and its
+  timing at the fast corner. Only the layout build is laid out, part by part, and paths
+  between its parts are not timed.
 * Top-level RTL simulation with ``NUM_SLOT``, ``FIFO_DEPTH`` or ``UCODE_DEPTH`` below its
   default. These sizes are reached only by the netlist test of ``make pnr`` (1 slot, 4 log
   entries, 4 elements), by the fail-log unit testbench at 4 entries and by the formal
@@ -702,9 +736,9 @@ The following is not run by any target:
   shipped builds at their default sizes, and the layout build is read only by synthesis.
 * Line and branch coverage of the ``many`` and ``default`` builds (see Coverage).
 * Simulation of the full-size netlist. Both netlist checks run on the layout build only.
-* Timing of the full-size design after placement. ``make synth`` times it before
-  placement, at the slow corner only.
 * Proofs at full size. Every proof runs at the small size that its table row gives, and two
-  of them are bounded.
+  of the properties are proved only to a bound.
 * An equivalence proof of the two waived mutants.
 * A mutant against any test other than the one its row names.
+* A test that merges new repairs after a fuse load that failed its CRC (see Corner cases
+  and bad input).
