@@ -3,7 +3,8 @@ Known issues
 
 Each row names a missed target, a check that is not yet run or not yet passing, a feature
 that is not complete, or a weakness found by a probe, a review or by reasoning, with its
-reason. Figures name the make target that measured them.
+reason. Figures name the make target that measured them, or say that they were measured
+by hand.
 
 Design
 ------
