@@ -136,7 +136,7 @@ dispatch process or has two. `--build-only` builds the configurations and runs n
 
 The C++ optimization level is chosen per kind of code. The generated files that hold only
 test processes are compiled at `-O0`, as Verilator's code that runs once, because those
-processes spend almost all of their time suspended (about 1% of a run). The evaluation code
+processes spend almost all of their time suspended (about 1% of a run in a profile taken by hand). The evaluation code
 is compiled at `-O1`, except in the builds whose tests run for seconds only (`default`,
 `noserial` and the two fail-log unit builds), which compile it at `-O0`. The top-level
 builds keep one object per generated file. Within each build the tests that run for minutes
@@ -153,7 +153,7 @@ optimizer (`-fno-dfg`), which numbers its temporaries across the whole design, b
 it a one-line change renumbers them in every generated file and no object is reused.
 A mutant whose generated headers differ from those of the clean build gets no object from
 the cache, because every object includes all of them, so its evaluation code is compiled at
-`-O0` instead of `-O1`, which takes about 40% less CPU time.
+`-O0` instead of `-O1`, which takes less CPU time (see Mutants in the Verification page).
 A mutant's test is stopped at its first failed check, a line `[cycle] ERROR:` of a top-level
 test or `ERROR cycle` of a unit testbench, because that check already fails the test. The
 simulator's output is line-buffered (`stdbuf -oL`) so that the line reaches the log at once.
@@ -231,8 +231,8 @@ Known issues with their best figures.
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 1,934 s (32.2 minutes) and 14,456 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 14,456 CPU s it would take at least 7,228 s (120 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the current RTL (per unit under Full-size synthesis). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` |
-| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collar 2,227 cells and 425 flops, 64-bit serial collar 2,102 cells and 214 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface). Measured with the flow and settings of `make synth` on a table of one memory of each default kind, not on the 64-memory run | `make synth` flow (`syn/synth.sh`) on an 8-memory table |
-| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. Summed over the default table: 43,384 in the 64 lanes (125,513 before). Counted by Yosys on one lane of each kind after `proc; opt; memory; techmap`, not by a full-size `make synth` (see Known issues) | Yosys on one lane per kind |
+| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
+| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 68,405 cells and 9,099 flops (`rl_ora` 17,329, `rl_bira` 16,938, `rl_access` 12,677, `rl_repair` 8,852, `rl_sched` 5,265, collars 4,906, `rl_seq` 2,428), +461.4 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | not met on the current RTL. The memory side and `rl_ora` were stopped in the second iteration of detailed routing (3,378 and 4,052 violations after the first). After global routing, the memory side (16,239 cells and 3 macros) had core clock setup +844.8 ps (WC) and hold +13.7 ps (BC), TCK setup +5,940.8 ps (WC) and hold +21.4 ps (BC), and `rl_ora` (17,255 cells, no TCK path) had setup +744.4 ps (WC) and hold +21.4 ps (BC), with no setup or hold violation at either corner. `rl_bira`, `rl_access` and `rl_repair` were not laid out on this RTL (see Known issues) | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) on the 68,405-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
