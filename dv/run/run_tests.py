@@ -48,7 +48,7 @@ FAST_OPTIMIZATION = {"default": "-O0", "noserial": "-O0", "unit_log4": "-O0", "u
 TEST_PROCESS_FUNCTION = re.compile(r"___eval_initial__TOP__Vtiming|____VbeforeTrig_")
 GENERATED_FUNCTION = re.compile(r"^[A-Za-z][^\n(;]*?\b(Vtb_top\w*)\(", re.M)
 
-# Builds started ahead of the others: many runs the longest test (the repair campaign) and
+# Builds started ahead of the others: many runs the four parts of the repair campaign and
 # mixed runs most of the tests
 LEADING_BUILDS = ["many", "mixed"]
 

@@ -209,7 +209,8 @@ task automatic test_model_diagnosis_campaign();
   check(100 * matched >= 98 * total, "diagnosis: match rate below 98%");
 endtask
 
-// 5,000 random fail maps of stuck cells, rows and columns, with and without fuse spares
+// Random fail maps of stuck cells, rows and columns, with and without fuse spares (5,000
+// unless +MAPS gives the number)
 task automatic test_model_repair_campaign();
   int target;
   int maps;

@@ -121,10 +121,10 @@ GNU make jobserver. Run alone, each opens its own pool of `JOBS` slots (the numb
 unless you set `JOBS`). Under `make -j` or `.ci/run` they use the caller's pool instead, so
 the two can run together without loading the machine past its cores. `.ci/run` opens one
 slot per core. `make lint` and `make formal` run up to four processes each outside the pool.
-The test runner starts the build of `many` first, because it runs the longest test (the
-repair campaign), then that of `mixed`, which runs most of the tests, and then the others by
-their number of tests. The mutant run starts the mutants of each test as soon as that test has
-passed on the clean build.
+The test runner starts the build of `many` first, because it runs the repair campaign (four
+seeds of 1,260 maps or more, which can run side by side), then that of `mixed`, which runs
+most of the tests, and then the others by their number of tests. The mutant run starts the
+mutants of each test as soon as that test has passed on the clean build.
 
 A testbench build compiles only the tests that run on it. Verilator inlines each test task
 into the process that dispatches it, and these processes make up most of the C++ of a build.
