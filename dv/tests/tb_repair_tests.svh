@@ -366,6 +366,519 @@ task automatic test_autostart_merge();
   tb_fault_pkg::fault_clear();
 endtask
 
+// A fuse load that fails, then a run whose failures the analysis repairs and a merged apply.
+// Neither the failed image nor the good image loaded before it may reach a collar.
+
+typedef enum int {
+  BAD_IMAGE_CRC,
+  BAD_IMAGE_HEADER
+} bad_image_e;
+
+// One image entry: memory, spares and defective flags
+typedef struct {
+  int memory;
+  repair_t spares;
+  logic [3:0] flags;
+} image_entry_t;
+
+localparam logic [7:0] CRC_MERGE_VERSION_2 = 8'h02;
+
+function automatic int crc_merge_rows(input int memory);
+  return int'(MEM_TABLE[memory].depth >> MEM_TABLE[memory].mux_log2);
+endfunction
+
+function automatic int crc_merge_columns(input int memory);
+  return int'(MEM_TABLE[memory].width) << MEM_TABLE[memory].mux_log2;
+endfunction
+
+// Memory with 8 rows and 8 columns in a group of parallel memories
+function automatic int crc_merge_memory();
+  for (int index = 0; index < NUM_MEM; index++) begin
+    bit serial_group;
+    serial_group = 1'b0;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (MEM_TABLE[m].group == MEM_TABLE[index].group && MEM_TABLE[m].serial) serial_group = 1;
+    end
+    if (serial_group || crc_merge_rows(index) < 8 || crc_merge_columns(index) < 8) continue;
+    return index;
+  end
+  return -1;
+endfunction
+
+// Draw a line below limit that used does not hold
+function automatic int crc_merge_draw(input int limit, ref int used[$]);
+  int value;
+  do value = $urandom_range(limit - 1); while (tb_model_pkg::holds(used, value));
+  used.push_back(value);
+  return value;
+endfunction
+
+function automatic image_entry_t crc_merge_entry(input int memory, input int row, input int column,
+                                                 input logic [3:0] flags);
+  image_entry_t entry;
+  entry.memory = memory;
+  entry.spares = '0;
+  entry.flags  = flags;
+  if (row >= 0) begin
+    entry.spares.row0_en = 1'b1;
+    entry.spares.row0 = ADDR_W'(row);
+  end
+  if (column >= 0) begin
+    entry.spares.col0_en = 1'b1;
+    entry.spares.col0 = PHYS_COL_W'(column);
+  end
+  return entry;
+endfunction
+
+// Image words of version 1 or 2 with a good CRC
+function automatic void crc_merge_image(input logic [7:0] version, input image_entry_t entries[$],
+                                        ref logic [31:0] words[$]);
+  logic [31:0] crc;
+  words.delete();
+  words.push_back({FUSE_MAGIC, version, 8'(entries.size())});
+  foreach (entries[j]) begin
+    words.push_back(fuse_entry_a(entries[j].spares));
+    words.push_back(fuse_entry_b(entries[j].memory, entries[j].spares));
+    if (version == CRC_MERGE_VERSION_2) words.push_back(32'(entries[j].flags));
+  end
+  crc = 32'hFFFF_FFFF;
+  foreach (words[i]) crc = crc32_word(crc, words[i]);
+  words.push_back(~crc);
+endfunction
+
+function automatic bit crc_merge_same(input logic [31:0] first[$], input logic [31:0] second[$]);
+  if (first.size() != second.size()) return 1'b0;
+  foreach (first[i]) if (first[i] != second[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic void crc_merge_stuck(input int memory, input int row, input int column,
+                                        input bit value);
+  int mux_log2;
+  mux_log2 = int'(MEM_TABLE[memory].mux_log2);
+  model_stuck(memory, (row << mux_log2) | (column & ((1 << mux_log2) - 1)), column >> mux_log2,
+              value);
+endfunction
+
+// FUSE_LOAD against the model: status, FUSE_STATUS and the number of words read
+task automatic crc_merge_load(input logic [31:0] words[$], input string what, output int status);
+  completion_t entry;
+  int unsigned reads;
+  int expected_reads;
+  fuse.clear_image(32'h0);
+  foreach (words[i]) fuse.image[i] = words[i];
+  status = model_ref.load_fuse(words);
+  expected_reads = status == tb_model_pkg::STATUS_FUSE_HEADER ? 1 : words.size();
+  reads = fuse.read_count;
+  submit_ok(command_word(CMD_FUSE_LOAD));
+  wait_completion(20000, entry);
+  note($sformatf(
+       "%s: FUSE_LOAD ended %s, model %s, %0d words read",
+       what,
+       status_name(
+           entry.status
+       ),
+       status_name(
+           status
+       ),
+       fuse.read_count - reads
+       ));
+  check(entry.valid && entry.opcode == int'(CMD_FUSE_LOAD) && entry.status == status, $sformatf(
+        "%s: record opcode %0d %s, model %s",
+        what,
+        entry.opcode,
+        status_name(
+            entry.status
+        ),
+        status_name(
+            status
+        )
+        ));
+  check(fuse.read_count - reads == expected_reads, $sformatf(
+        "%s: %0d fuse words read, expected %0d", what, fuse.read_count - reads, expected_reads));
+  reg_expect(REG_FUSE_STATUS, 32'(status == tb_model_pkg::STATUS_OK), 32'hFFFF_FFFF, what);
+endtask
+
+// REPAIR_APPLY against the model's status
+task automatic crc_merge_apply(input bit merge, input string what);
+  completion_t entry;
+  int status;
+  status = model_ref.apply_repairs(merge);
+  submit_ok(merge ? 32'(CMD_REPAIR_APPLY) | 32'h10 : command_word(CMD_REPAIR_APPLY));
+  wait_completion(50000, entry);
+  note($sformatf(
+       "%s: REPAIR_APPLY ended %s, model %s", what, status_name(entry.status), status_name(status)
+       ));
+  check(entry.valid && entry.opcode == int'(CMD_REPAIR_APPLY) && entry.status == status, $sformatf(
+        "%s: record opcode %0d %s, model %s",
+        what,
+        entry.opcode,
+        status_name(
+            entry.status
+        ),
+        status_name(
+            status
+        )
+        ));
+endtask
+
+// Active words, spare pins and flags of every memory against the model. After a merge a
+// memory that the last run analysed may carry another cover of the same cells.
+task automatic crc_merge_check_words(input string what, input bit merged);
+  repair_t seen;
+  tb_model_pkg::spare_word_t word;
+  logic [31:0] flags;
+  bit alternative;
+  bit same;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    gap_read_repair(m, seen);
+    word = tb_model_pkg::spare_word_unpack(56'(seen));
+    alternative = 1'b0;
+    if (merged && model_ref.analysed[m]) begin
+      same = model_ref.repair_matches(m, word, model_ref.active[m], alternative);
+    end else begin
+      same = tb_model_pkg::same_lines(word, model_ref.active[m]);
+    end
+    check(same, $sformatf(
+          "%s: memory %0d has%s, model%s",
+          what,
+          m,
+          tb_model_pkg::spare_text(
+              word
+          ),
+          tb_model_pkg::spare_text(
+              model_ref.active[m]
+          )
+          ));
+    if (alternative) note($sformatf("%s: memory %0d takes another cover of its cells", what, m));
+    check(gap_pins_match(m, seen), $sformatf(
+          "%s: spare pins of memory %0d differ from REPAIR", what, m));
+    reg_read(REG_SPARE_DEFECT, flags);
+    check(flags == 32'(model_ref.defect_flags(m)), $sformatf(
+          "%s: SPARE_DEFECT of memory %0d reads 0x%0h, model 0x%0h",
+          what,
+          m,
+          flags,
+          model_ref.defect_flags(
+              m
+          )
+          ));
+    if (same) model_ref.active[m] = word;
+  end
+endtask
+
+// Read the merged image: version 2, one entry per memory with a spare or a flag, in memory
+// order, each as REPAIR shows it with the model's flags, and a good CRC
+task automatic crc_merge_check_image(input string what, output logic [31:0] words[$]);
+  logic [31:0] value;
+  logic [31:0] body[$];
+  logic [31:0] mask_a;
+  logic [31:0] mask_b;
+  repair_t seen;
+  repair_t spares[$];
+  int memories[$];
+  int length;
+  words.delete();
+  reg_read(REG_IMAGE_LEN, value);
+  length = int'(value[7:0]);
+  for (int index = 0; index <= length; index++) begin
+    reg_write(REG_IMAGE_INDEX, 32'(index));
+    reg_read(REG_IMAGE_DATA, value);
+    if (index < length) words.push_back(value);
+    else check(value == 0, $sformatf("%s: IMAGE_DATA past IMAGE_LEN reads 0x%08h", what, value));
+  end
+
+  // Collect the memories that the image must name
+  for (int m = 0; m < NUM_MEM; m++) begin
+    gap_read_repair(m, seen);
+    if (seen.row0_en || seen.row1_en || seen.col0_en || seen.col1_en || model_ref.defect_flags(
+            m
+        ) != 0) begin
+      memories.push_back(m);
+      spares.push_back(seen);
+    end
+  end
+  note($sformatf("%s: merged image of %0d words names memories %p", what, length, memories));
+  check(length == 3 * memories.size() + 2, $sformatf(
+        "%s: merged image of %0d words, expected %0d", what, length, 3 * memories.size() + 2));
+  if (length != 3 * memories.size() + 2) return;
+  check(words[0] == {FUSE_MAGIC, CRC_MERGE_VERSION_2, 8'(memories.size())}, $sformatf(
+        "%s: image header 0x%08h", what, words[0]));
+
+  // Compare each entry, leaving out the addresses of disabled spares
+  foreach (memories[j]) begin
+    mask_a = {2'b11, 1'b1, {14{spares[j].row1_en}}, 1'b1, {14{spares[j].row0_en}}};
+    mask_b = {6'h3F, 1'b1, {12{spares[j].col1_en}}, 1'b1, {12{spares[j].col0_en}}};
+    check((words[1+3*j] & mask_a) == (fuse_entry_a(spares[j]
+          ) & mask_a) && (words[2+3*j] & mask_b) == (fuse_entry_b(memories[j], spares[j]) & mask_b),
+          $sformatf(
+          "%s: entry %0d words 0x%08h 0x%08h, memory %0d expects 0x%08h 0x%08h",
+          what,
+          j,
+          words[1+3*j],
+          words[2+3*j],
+          memories[j],
+          fuse_entry_a(
+              spares[j]
+          ),
+          fuse_entry_b(
+              memories[j], spares[j]
+          )
+          ));
+    check(words[3+3*j] == 32'(model_ref.defect_flags(memories[j])), $sformatf(
+          "%s: entry %0d flag word 0x%08h, model 0x%0h",
+          what,
+          j,
+          words[3+3*j],
+          model_ref.defect_flags(
+              memories[j]
+          )
+          ));
+  end
+
+  // Check the CRC
+  for (int index = 0; index < length - 1; index++) body.push_back(words[index]);
+  check(words[length-1] == model_crc32(body), $sformatf(
+        "%s: image CRC 0x%08h, expected 0x%08h", what, words[length-1], model_crc32(body)));
+endtask
+
+task automatic crc_merge_pass(input bad_image_e kind);
+  image_entry_t entries[$];
+  logic [31:0] words[$];
+  logic [31:0] image[$];
+  logic [31:0] kept[$];
+  logic [31:0] merged[$];
+  int used_rows[$];
+  int used_columns[$];
+  int cell_columns[3];
+  int cell_rows[3];
+  int others[$];
+  string tag;
+  int memory;
+  int group;
+  int fault_row;
+  int fault_column;
+  int active_column;
+  int bad_row;
+  int bad_column;
+  int applied_memory;
+  int loaded_memory;
+  int bad_memory;
+  int applied_row;
+  int position;
+  int status;
+  int expected_status;
+  tag = kind == BAD_IMAGE_CRC ? "CRC error" : "header error";
+  expected_status = kind == BAD_IMAGE_CRC ? tb_model_pkg::STATUS_FUSE_CRC :
+      tb_model_pkg::STATUS_FUSE_HEADER;
+
+  // Start from a core reset
+  core_reset(4);
+  @(posedge clk);
+  wait_core_ready();
+  model_setup();
+  memory = crc_merge_memory();
+  check(memory >= 0, "no parallel memory with 8 rows and 8 columns in this configuration");
+  if (memory < 0) return;
+  group = int'(MEM_TABLE[memory].group);
+
+  // Take the first memory of each other group
+  for (int g = 0; g < NUM_GROUP; g++) begin
+    if (g == group) continue;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (int'(MEM_TABLE[m].group) == g) begin
+        others.push_back(m);
+        break;
+      end
+    end
+  end
+  check(others.size() >= 3, $sformatf("only %0d groups besides group %0d", others.size(), group));
+  if (others.size() < 3) return;
+  applied_memory = others[0];
+  loaded_memory = others[1];
+  bad_memory = others[2];
+
+  // Draw distinct lines of the faulty memory
+  fault_row = crc_merge_draw(crc_merge_rows(memory), used_rows);
+  foreach (cell_rows[i]) cell_rows[i] = crc_merge_draw(crc_merge_rows(memory), used_rows);
+  bad_row = crc_merge_draw(crc_merge_rows(memory), used_rows);
+  active_column = crc_merge_draw(crc_merge_columns(memory), used_columns);
+  fault_column = crc_merge_draw(crc_merge_columns(memory), used_columns);
+  foreach (cell_columns[i]) begin
+    cell_columns[i] = crc_merge_draw(crc_merge_columns(memory), used_columns);
+  end
+  bad_column = crc_merge_draw(crc_merge_columns(memory), used_columns);
+  note($sformatf(
+       "%s: memory %0d of group %0d, active column %0d, faulty row %0d and column %0d",
+       tag,
+       memory,
+       group,
+       active_column,
+       fault_row,
+       fault_column
+       ));
+  note($sformatf(
+       "%s: memory %0d has an applied image, %0d a loaded one, %0d only the bad one",
+       tag,
+       applied_memory,
+       loaded_memory,
+       bad_memory
+       ));
+
+  // Inject three cells in one row and three in one column
+  foreach (cell_columns[i]) crc_merge_stuck(memory, fault_row, cell_columns[i], 1'($urandom));
+  foreach (cell_rows[i]) crc_merge_stuck(memory, cell_rows[i], fault_column, 1'($urandom));
+
+  // Apply a good image with a good column of the faulty memory
+  applied_row = $urandom_range(crc_merge_rows(applied_memory) - 1);
+  entries.delete();
+  entries.push_back(crc_merge_entry(memory, -1, active_column, 4'h0));
+  entries.push_back(crc_merge_entry(applied_memory, applied_row, -1, 4'h0));
+  crc_merge_image(FUSE_VERSION, entries, words);
+  crc_merge_load(words, {tag, ", applied image"}, status);
+  crc_merge_apply(1'b0, {tag, ", fuse apply of the good image"});
+  crc_merge_check_words({tag, ", after the good image"}, 1'b0);
+  crc_merge_check_image({tag, ", after the good image"}, kept);
+
+  // Load a second good image and leave it unapplied
+  entries.delete();
+  entries.push_back(crc_merge_entry(
+                    applied_memory, -1, $urandom_range(crc_merge_columns(applied_memory) - 1), 4'h0
+                    ));
+  entries.push_back(crc_merge_entry(
+                    loaded_memory,
+                    $urandom_range(
+                        crc_merge_rows(loaded_memory) - 1
+                    ),
+                    $urandom_range(
+                        crc_merge_columns(loaded_memory) - 1
+                    ),
+                    4'h0
+                    ));
+  crc_merge_image(FUSE_VERSION, entries, words);
+  crc_merge_load(words, {tag, ", unapplied image"}, status);
+  check(status == tb_model_pkg::STATUS_OK, $sformatf("%s: the model rejects the good image", tag));
+
+  // Load an image with a range error and a CRC error
+  if (kind == BAD_IMAGE_CRC) begin
+    entries.delete();
+    entries.push_back(crc_merge_entry(bad_memory, crc_merge_rows(bad_memory), -1, 4'h0));
+    crc_merge_image(FUSE_VERSION, entries, words);
+    words[words.size()-1] ^= 32'h0000_0001;
+    crc_merge_load(words, {tag, ", range and CRC error"}, status);
+    check(status == tb_model_pkg::STATUS_FUSE_CRC, $sformatf(
+          "%s: the model gives %s for a range and CRC error", tag, status_name(status)));
+  end
+
+  // Build the bad image, in range, with flags on the spares that it leaves off
+  entries.delete();
+  entries.push_back(crc_merge_entry(memory, bad_row, bad_column, 4'b1010));
+  entries.push_back(crc_merge_entry(
+                    applied_memory,
+                    (applied_row + 1) % crc_merge_rows(
+                        applied_memory
+                    ),
+                    $urandom_range(
+                        crc_merge_columns(applied_memory) - 1
+                    ),
+                    4'h0
+                    ));
+  entries.push_back(crc_merge_entry(
+                    bad_memory,
+                    $urandom_range(
+                        crc_merge_rows(bad_memory) - 1
+                    ),
+                    $urandom_range(
+                        crc_merge_columns(bad_memory) - 1
+                    ),
+                    4'b1010
+                    ));
+  crc_merge_image(CRC_MERGE_VERSION_2, entries, words);
+
+  // Spoil its CRC or its header
+  if (kind == BAD_IMAGE_CRC) begin
+    position = test_seed % 2 == 1 ? words.size() - 1 : 1 + $urandom_range(words.size() - 3);
+    words[position] ^= 32'h1 << $urandom_range(31);
+    note($sformatf("%s: bit flipped in image word %0d", tag, position));
+  end else begin
+    case (test_seed % 3)
+      0: words[0][31:16] = 16'hF05F;
+      1: words[0][15:8] = 8'h03;
+      default: words[0][7:0] = 8'(NUM_MEM + 1);
+    endcase
+    note($sformatf("%s: image header 0x%08h", tag, words[0]));
+  end
+  crc_merge_load(words, {tag, ", bad image"}, status);
+  check(status == expected_status, $sformatf(
+        "%s: the model gives %s for the bad image", tag, status_name(status)));
+
+  // Check that the load changed no repair, flag or image and recorded no error
+  reg_expect(REG_ERROR, 32'h0, 32'hFFFF_FFFF, {tag, ", ERROR after the bad image"});
+  crc_merge_check_words({tag, ", after the bad image"}, 1'b0);
+  crc_merge_check_image({tag, ", after the bad image"}, image);
+  check(crc_merge_same(image, kept), $sformatf("%s: the fuse load changed the merged image", tag));
+
+  // Run the group of the faulty memory
+  model_run(group_bit(group), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check({tag, ", first run"});
+  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_REPAIRABLE, $sformatf(
+        "%s: model verdict %0d of memory %0d, the test expects repairable",
+        tag,
+        model_ref.verdict[memory],
+        memory
+        ));
+
+  // Merge the analysis of that group with the active spares of the others
+  crc_merge_apply(1'b1, {tag, ", merge"});
+  crc_merge_check_words({tag, ", after the merge"}, 1'b1);
+  check(tb_model_pkg::carries(model_ref.active[memory], 1'b1, active_column
+        ) && tb_model_pkg::carries(model_ref.active[memory], 1'b1, fault_column
+        ) && tb_model_pkg::carries(model_ref.active[memory], 1'b0, fault_row), $sformatf(
+        "%s: memory %0d has%s after the merge",
+        tag,
+        memory,
+        tb_model_pkg::spare_text(
+            model_ref.active[memory]
+        )
+        ));
+  crc_merge_check_image({tag, ", after the merge"}, merged);
+
+  // Run again over the merged repairs
+  model_run(group_bit(group), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check({tag, ", run after the merge"});
+  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS && !mem_fail[memory], $sformatf(
+        "%s: memory %0d verdict %0d, model %0d, fail %0b after the merge",
+        tag,
+        memory,
+        mem_verdict[memory],
+        model_ref.verdict[memory],
+        mem_fail[memory]
+        ));
+
+  // Apply the fuse image alone, which the bad load left empty
+  crc_merge_apply(1'b0, {tag, ", fuse apply after the bad image"});
+  crc_merge_check_words({tag, ", after the fuse apply"}, 1'b0);
+  crc_merge_check_image({tag, ", after the fuse apply"}, image);
+
+  // Write the merged image back, apply it alone and run again
+  crc_merge_load(merged, {tag, ", merged image written back"}, status);
+  crc_merge_apply(1'b0, {tag, ", fuse apply of the merged image"});
+  crc_merge_check_words({tag, ", after the merged image"}, 1'b0);
+  crc_merge_check_image({tag, ", after the merged image"}, image);
+  model_run(group_bit(group), tb_model_pkg::PROGRAM_MARCH_C, 0, 1'b1, READOUT_STREAM);
+  model_check({tag, ", run on the merged image"});
+  check(model_ref.verdict[memory] == tb_model_pkg::VERDICT_PASS && !mem_fail[memory], $sformatf(
+        "%s: memory %0d verdict %0d on the merged image", tag, memory, mem_verdict[memory]));
+  tb_fault_pkg::fault_clear();
+endtask
+
+task automatic test_fuse_crc_merge();
+  check(BUILD_HAS_BIRA, "a merged apply needs rl_bira");
+  if (!BUILD_HAS_BIRA) return;
+  crc_merge_pass(BAD_IMAGE_CRC);
+  crc_merge_pass(BAD_IMAGE_HEADER);
+endtask
+
 // Dispatch, one process per test
 initial begin : run_fuse_load
   wait (dispatch_ready);
@@ -417,6 +930,15 @@ initial begin : run_autostart_merge
   if (test_name == "autostart_merge") begin
     dispatch_count++;
     test_autostart_merge();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_fuse_crc_merge
+  wait (dispatch_ready);
+  if (test_name == "fuse_crc_merge") begin
+    dispatch_count++;
+    test_fuse_crc_merge();
     dispatch_done = 1'b1;
   end
 end
