@@ -211,10 +211,3 @@ Checks not yet run or not yet passing
        the same test run, but no later whole ``.ci/run`` has been recorded. The test runner
        and the mutant run were changed after that run. The tests of a minute or more now
        start first in their builds, and both judge a finished test in one function.
-   * - Fuse image with a CRC error merged with new repairs
-     - This corner case has no test of its own. ``apply_status`` applies the fuse image
-       alone after a load that failed its CRC and expects ``NO_FUSE_IMAGE``,
-       ``defect_fuse_image`` checks that such a load adds no defective flag, and
-       ``autostart_merge`` merges new repairs after a power-on load of a blank image. A
-       ``REPAIR_APPLY`` with merge after a load that failed its CRC, in which the merge
-       must take no spare from that image, is not run by any test.

@@ -157,9 +157,8 @@ Corner cases and bad input
    * - A fault that fails only on retest
      - ``retest_only``, ``lane_retest_only_lanes``
    * - A fuse image with a CRC error merged with new repairs
-     - No single test (see Known issues). ``apply_status`` loads an image that fails its
-       CRC and then applies the fuse repairs alone, and ``autostart_merge`` merges new
-       repairs in a power-on sequence that starts from a blank fuse image
+     - ``fuse_crc_merge``, once after a CRC error and once after a header error, each
+       followed by a fuse-only apply and a write-back of the merged image
    * - Intermittent cells
      - ``retest_intermittent``, ``serial_intermittent``, ``diagnosis_campaign``
    * - Corrupted fuse images (CRC, header, range, missing acknowledge)
