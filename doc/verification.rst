@@ -100,7 +100,8 @@ Targets
      - ``many``
    * - Repair: no false repairable verdict over 5,000 random fail maps, at least 97% of
        repairable maps repaired
-     - ``repair_campaign`` (through the top level, repaired maps tested again), ``bira``
+     - ``repair_campaign`` (through the top level, four seeds of at least 1,260 maps,
+       repaired maps tested again), ``bira``
        (analysis alone, two seeds), ``store_limit_boundary``, ``store_limit_random``
      - ``many``, ``unit_bira``, ``mixed``
    * - Test time: model count plus at most 2 cycles per element boundary per group
@@ -162,7 +163,7 @@ Corner cases and bad input
    * - Intermittent cells
      - ``retest_intermittent``, ``serial_intermittent``, ``diagnosis_campaign``
    * - Corrupted fuse images (CRC, header, range, missing acknowledge)
-     - ``fuse_load``, ``apply_status``, ``defect_fuse_image``
+     - ``fuse_load``, ``apply_status``, ``defect_fuse_image``, ``fuse_crc_merge``
    * - Illegal opcodes, reserved bits, out-of-range groups and addresses
      - ``cmd_malformed``, ``reg_unmapped``, ``error_register``
    * - Abort or reset in the middle of an element or a command
@@ -739,5 +740,3 @@ The following is not run by any target or by hand:
   of the properties are proved only to a bound.
 * An equivalence proof of the two waived mutants.
 * A mutant against any test other than the one its row names.
-* A test that merges new repairs after a fuse load that failed its CRC (see Corner cases
-  and bad input).
