@@ -40,7 +40,8 @@ MAKE_OPTIONS = ["VM_PARALLEL_BUILDS=1", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLO
 # Optimization of the evaluation code per configuration, where it differs from MAKE_OPTIONS.
 # These builds run only tests of a few CPU seconds, so compiling without optimization saves
 # more than it costs, although their tests then run about five times longer.
-FAST_OPTIMIZATION = {"default": "-O0", "noserial": "-O0", "unit_log4": "-O0", "unit_log64": "-O0"}
+FAST_OPTIMIZATION = {"default": "-O0", "noserial": "-O0", "unit_log4": "-O0", "unit_log64": "-O0",
+                     "unit_regs": "-O0"}
 
 # Generated functions of the test processes and of their wait conditions. Each runs once per
 # test and spends most of it suspended, yet together they make most of the C++ of a build with
@@ -84,6 +85,25 @@ UNITS = {
     ], []),
     "unit_log64": ("tb_rl_ora_log", LOG_SOURCES, ["-GFIFO_DEPTH=64"]),
     "unit_log4": ("tb_rl_ora_log", LOG_SOURCES, ["-GFIFO_DEPTH=4"]),
+    "unit_regs": ("tb_rl_regs", [
+        "rtl/common/rl_pkg.sv", "rtl/common/rl_fifo.sv", "rtl/common/rl_sync.sv",
+        "rtl/common/rl_ucode_if.sv", "rtl/common/rl_run_if.sv", "rtl/common/rl_log_if.sv",
+        "rtl/common/rl_repair_if.sv", "rtl/access/rl_apb_slave.sv", "rtl/access/rl_cmd_check.sv",
+        "rtl/access/rl_cmd_exec.sv", "rtl/access/rl_lane_table.sv", "rtl/access/rl_regfile.sv",
+        "rtl/access/rl_tap.sv", "rtl/access/rl_tap_cdc.sv", "rtl/access/rl_tap_ctrl.sv",
+        "rtl/access/rl_tap_dr.sv", "rtl/access/rl_ucode_store.sv", "rtl/access/rl_access.sv",
+        "rtl/checkers/rl_access_checker.sv", "rtl/checkers/rl_tap_checker.sv",
+        "dv/tb/tb_apb_bfm.sv", "dv/tb/tb_tap_bfm.sv", "dv/unit/regs/tb_rl_regs.sv",
+        "lint/verilator_waivers.vlt", "dv/unit/regs/tb_rl_regs.vlt",
+    ], ["--timescale", "1ns/1ps"]),
+}
+
+# Unit sources written into the build folder before it is verilated: the file, and the
+# command that writes it, which takes the file's path last. The register header check
+# compiles the C header into SystemVerilog constants.
+UNIT_GENERATED = {
+    "unit_regs": ("rl_regs_header_pkg.sv", [
+        sys.executable, "dv/unit/regs/rl_regs_gen.py", "sw/rl_regs.h"]),
 }
 
 TB_FILES = [
@@ -107,7 +127,7 @@ DISPATCH_NAME = re.compile(r'^\s*if \(test_name == "(\w+)"\) begin\s*$')
 WALL_FACTOR = 4
 
 # Files whose content decides whether a finished suite run is still current
-STAMP_FOLDERS = ["rtl", "dv", "lint"]
+STAMP_FOLDERS = ["rtl", "dv", "lint", "sw"]
 
 
 def make_options(config=None, fast=None):
@@ -341,6 +361,8 @@ def unit_command(config, out, args):
     ]
     if covered(args, config):
         command += COVERAGE_OPTIONS
+    if config in UNIT_GENERATED:
+        command.append(str(out / UNIT_GENERATED[config][0]))
     return command + parameters + [str(ROOT / f) for f in sources]
 
 
@@ -409,13 +431,19 @@ def build(config, turn, args, jobs, names):
             print(f"build {config}: FAILED, " + "; ".join(problems), flush=True)
             return False, 0.0, 0.0
     queued = time.time()
-    compile_cpu = 0.0
+    verilate_cpu = compile_cpu = 0.0
     token = jobs.acquire_in_turn(turn)
     start = time.time()
     try:
         with open(log, "w") as handle:
-            code, verilate_cpu, _ = run_measured(command, cwd=ROOT, stdout=handle,
-                                                 stderr=subprocess.STDOUT)
+            code = 0
+            if config in UNIT_GENERATED:
+                name, generator = UNIT_GENERATED[config]
+                code, _, _ = run_measured(generator + [str(out / name)], cwd=ROOT, stdout=handle,
+                                          stderr=subprocess.STDOUT)
+            if code == 0:
+                code, verilate_cpu, _ = run_measured(command, cwd=ROOT, stdout=handle,
+                                                     stderr=subprocess.STDOUT)
             verilated = time.time()
             if code == 0:
                 moved_options, moved = ([], 0) if config in UNITS else class_lists(out)
