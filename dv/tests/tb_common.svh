@@ -533,6 +533,7 @@ typedef enum int {
   ACCESS_RO,
   ACCESS_RW,
   ACCESS_WO,
+  ACCESS_WC,
   ACCESS_W1C
 } access_e;
 
@@ -589,7 +590,7 @@ function automatic void build_register_map();
   add_register(REG_STATUS, "STATUS", ACCESS_RO, 0, 0, 0);
   add_register(REG_CSTAT, "CSTAT", ACCESS_RO, 0, 0, 0);
   add_register(REG_CSTAT_POP, "CSTAT_POP", ACCESS_WO, 0, 0, 0);
-  add_register(REG_ERROR, "ERROR", ACCESS_W1C, 0, 0, 0);
+  add_register(REG_ERROR, "ERROR", ACCESS_WC, 0, 0, 0);
   add_register(REG_IRQ_STATUS, "IRQ_STATUS", ACCESS_W1C, 0, 0, 0);
   add_register(REG_IRQ_ENABLE, "IRQ_ENABLE", ACCESS_RW, 0, 32'h7, 0);
   add_register(REG_BUDGET, "BUDGET", ACCESS_RW, 32'h3FF, 32'h3FF, 1);
