@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is checked by a module-based SystemVerilog testbench against a transaction-level
-reference model, by two unit testbenches, by SymbiYosys proofs at small sizes, by line,
+reference model, by three unit testbenches, by SymbiYosys proofs at small sizes, by line,
 branch and cover-point coverage, and by a table of 30 one-line RTL mutants. The model and
 the tests are written from the specification. Expected records, flags, verdicts and cycle
 counts come from the model or from an independent implementation in the testbench (the
@@ -69,9 +69,25 @@ default ``NUM_SLOT`` (8), ``FIFO_DEPTH`` (64) and ``UCODE_DEPTH`` (32).
        exhaustive search
    * - ``unit_log64``, ``unit_log4``
      - Unit testbench of the fail log at 64 and 4 entries
+   * - ``unit_regs``
+     - Unit testbench of the C register header against ``rl_access``, at the default sizes
+       and in a build without rl_bira and the TAP at 8 memories
    * - ``netlist``
      - The 3 memories of the layout wrapper around the synthesized netlist. It is built
        only by ``make pnr`` (``syn/netlist_march.sh``), never by ``make test``
+
+The ``unit_regs`` build starts with ``dv/unit/regs/rl_regs_gen.py``, which compiles a
+small C program that includes ``sw/rl_regs.h`` (gcc, C99, warnings as errors) and writes
+every macro into the build folder as a SystemVerilog constant. The testbench compares the
+constants with ``rl_pkg`` and with the register map of the specification, and uses them as
+software would, through APB and the TAP, with stand-ins for the scheduler, the repair unit
+and the fail log. It covers the mapped offsets, reset values, access types, strobes, the
+lock, validation and status codes, command and record fields, the power-on step counts of
+both builds, results, repair words and the ``REGACC`` bits. A macro that the generator's
+table does not list, a header line it cannot parse, a missing gcc or a constant that the
+testbench does not use fails the build. The include guard is the only macro left out. The
+eFuse word macros are compared with the repair word of ``rl_pkg`` and the image format of
+the specification, without an image being loaded through ``rl_repair``.
 
 You can run a single test with
 ``python3 dv/run/run_tests.py --build-dir build/sim --jobs 2 --config mixed --filter NAME``,
@@ -383,7 +399,8 @@ Units and features
      - Tests
    * - Registers and build parameters
      - ``reg_reset``, ``reg_access``, ``reg_strobe``, ``reg_pprot``, ``reg_unmapped``,
-       ``build_features``, ``log_holding_registers``, ``error_register``
+       ``build_features``, ``log_holding_registers``, ``error_register``, unit test ``regs``
+       (the C register header)
    * - TAP
      - ``tap_idcode_bypass``, ``tap_regacc``, each also on a row with its own TCK
        (``+TCK_NS``)
