@@ -170,16 +170,17 @@ Checks not yet run or not yet passing
        ``make coverage`` counts the other builds only.
    * - CI time
      - The aim is 30 minutes on 8 cores and under 100 minutes on 2 cores. One whole
-       ``.ci/run`` on a clean clone with nothing else running on 8 cores took 1,934 s
-       (32.2 minutes) and 14,456 CPU s, so both aims are missed, and a machine with 2 cores
-       would need at least 7,228 s (120 minutes), which is also the longest a CI run may
-       take. A run on 2 cores was not measured, because it would have needed those two hours
-       of an otherwise idle machine. Earlier attempts had cut the 64-memory builds from about
-       5,000 s each in an earlier ``.ci/run`` to 596 (``many``) and 371 (``default``) CPU s
-       in ``make test``, and this one compiles the test processes at ``-O0``, splits the
-       long bounded proof per lane, and stops a mutant's test at its first failed check.
-       What is left is mostly simulation: 7,174 of the 11,002 CPU s of ``make test`` are
-       test runs, 5,414 of them the 137 tests of the ``mixed`` build. A profile of
+       ``.ci/run`` of the current RTL and scripts on a clean clone, with nothing else running
+       on 8 cores, passed in 2,086 s (34.8 minutes) and 15,493 CPU s, so both aims are
+       missed. A machine with 2 cores would need at least 7,747 s (129 minutes), more than
+       the 120 minutes a CI run may take, so on such a machine the CI run is expected to fail
+       on time. A run on 2 cores was not measured, because it would have needed more than two
+       hours of an otherwise idle machine. Earlier attempts had cut the 64-memory builds
+       from about 5,000 s each in an earlier ``.ci/run`` to 633 (``many``) and 309
+       (``default``) compile CPU s, compile the test processes at ``-O0``, split the long
+       bounded proof per lane, and stop a mutant's test at its first failed check. What is
+       left is mostly simulation: 7,079 of the 11,653 CPU s that the test runner counts are
+       test runs, 5,302 of them the 139 tests of the ``mixed`` build. A profile of
        ``serial_stuck_sweep``, taken by hand and not by a make target, puts about 85% of the
        time in the design's own evaluation each cycle, led by the combination search of the
        spare analysis (``rl_bira_pivot``), the count planes of the comparator lanes and the
@@ -188,9 +189,13 @@ Checks not yet run or not yet passing
        ``mixed`` test (``march_faults`` 6.8 against 5.6 CPU s, ``serial_same_direction``
        15.9 against 11.9). The times without coverage were measured by hand with the test
        runner, because ``make test`` always builds with coverage. The next cut has to come
-       from simulation speed of that logic, without a change in its function. The longest
-       single test, ``repair_campaign`` on ``many``, used 798 CPU s against the limit of
-       900 CPU s per test (``make test``).
+       from simulation speed of that logic, without a change in its function.
+   * - Test time limit
+     - A test stops at 900 CPU s. The repair campaign on ``many`` used 798 CPU s as one test
+       on an idle machine and passed that limit in a CI run on a busy one, so it runs as four
+       seeds of at least 1,260 maps each (190 to 205 CPU s each in ``make test``). The
+       longest test is now ``poweron_abort_decide`` on ``mixed``, 335 s in the last
+       ``.ci/run``.
    * - Mutant waivers
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence
@@ -205,9 +210,3 @@ Checks not yet run or not yet passing
        until placement. The full-size design is never placed, so hold, the fast corner and
        the reset paths are timed only in the parts of the layout build (``make pnr``), never
        at full size. Its cell count is over the budget (see Size of the block).
-   * - Whole CI run
-     - The ``.ci/run`` whose figures the README gives failed, because ``make coverage``
-       stopped on a script error. After the fix, ``make coverage`` passed on the data of
-       the same test run, but no later whole ``.ci/run`` has been recorded. The test runner
-       and the mutant run were changed after that run. The tests of a minute or more now
-       start first in their builds, and both judge a finished test in one function.

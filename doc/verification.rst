@@ -712,9 +712,8 @@ In CI
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
 ``make formal`` and ``make mutants``. Their figures come from one whole ``.ci/run`` of the
-current RTL on a clean clone, on 8 cores with nothing else running. That run failed in
-``make coverage`` on a script error, and after the fix ``make coverage`` was run again by
-hand on the data of the same test run and passed (see Whole CI run in Known issues).
+current RTL and scripts on a clean clone, on 8 cores with nothing else running, which
+passed. No run on 2 cores was made (see Not run).
 
 By hand only
 ~~~~~~~~~~~~

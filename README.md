@@ -189,47 +189,49 @@ A CI machine may have only 2 cores, and there the time of `.ci/run` is its CPU t
 by two, so the checks are planned by the CPU seconds that `.ci/run` prints. A run on 2 cores
 must stay under about 12,000 CPU seconds to end within 100 minutes.
 
-One whole `.ci/run` of the current scripts on a clean clone, with an empty home folder and
-nothing else running on 8 cores, took 1,934 s and 14,456 CPU s, package installation
+One whole `.ci/run` of the current RTL and scripts on a clean clone, with an empty home folder
+and nothing else running on 8 cores, passed in 2,086 s and 15,493 CPU s, package installation
 included. Its targets took:
 
 | target | wall s | CPU s |
 | --- | --- | --- |
-| `make lint` | 63 | 158 |
-| `make elab` | 327 | 331 |
-| `make test` | 1,933 | 11,002 |
-| `make formal` | 224 | 499 |
-| `make mutants` | 1,179 | 2,462 |
+| `make lint` | 87 | 219 |
+| `make elab` | 400 | 376 |
+| `make test` | 2,072 | 11,698 |
+| `make coverage` | 6 | 5 |
+| `make formal` | 275 | 566 |
+| `make mutants` | 1,251 | 2,621 |
 
-`make coverage` failed in that run on a script error (fixed since, and rerun on the data of
-the same test run it passed in 5 s). Of the 11,002 CPU s of `make test`, 310 went to
-Verilator, 3,480 to the C++ compile and 7,174 to the tests, 5,414 of them the 137 tests of
-the `mixed` build and 798 the repair campaign on `many`. The run was made before the tests
-of a minute or more were started first in their builds. A run on 2 cores has not been
-measured (see Known issues).
+Of the 11,653 CPU s that the test runner counts in `make test`, 417 went to Verilator, 4,158
+to the C++ compile and 7,079 to the tests, 5,302 of them the 139 tests of the `mixed` build
+and 787 the four seeds of the repair campaign on `many` (190 to 205 CPU s each). The longest
+test is `poweron_abort_decide` on `mixed` (335 s). A run on 2 cores has not been measured
+(see Known issues).
 
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
-`make elab` come from one `.ci/run` of the merged tree. Targets not yet met are listed under
-Known issues with their best figures.
+`make elab` come from the one passing `.ci/run` of the current RTL and scripts under Check
+times. Those of `make synth`, `make synth-pnr` and `make pnr` come from their last runs,
+made by hand outside CI. Targets not yet met are listed under Known issues with their best
+figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 187 of 187 | `make test` |
+| test suite | every test passes | 193 of 193 | `make test` |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
-| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,016 maps, 3,115 repairable by exhaustive search, 3,115 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`) |
+| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,132 maps over four seeds, 3,193 repairable by exhaustive search, 3,193 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`, seeds 1 to 4) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
-| line and branch coverage | 90% each | 96.1% of lines (2,686 of 2,796), 94.1% of branches (1,105 of 1,174) of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| line and branch coverage | 90% each | 96.1% of lines (2,688 of 2,796), 94.2% of branches (1,106 of 1,174) of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 91 of 91 | `make coverage` |
 | formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 482 CPU s in all, the longest task 73 CPU s | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 1,934 s (32.2 minutes) and 14,456 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 14,456 CPU s it would take at least 7,228 s (120 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 2,086 s (34.8 minutes) and 15,493 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 15,493 CPU s it would take at least 7,747 s (129 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the current RTL (per unit under Full-size synthesis). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see Known issues) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
