@@ -97,7 +97,7 @@ a define that clears one of the feature parameters.
 | `scripts/` | lint, elaboration, formal, coverage and mutant scripts |
 | `syn/` | synthesis and layout scripts, constraints, layout wrapper and macro models |
 | `doc/` | interface specification, verification, review table, known issues |
-| `sw/` | register header |
+| `sw/` | C register header, checked against the RTL by the `regs` unit test of `make test` |
 | `.ci/` | CI entry point |
 
 ## Running the checks
@@ -136,10 +136,11 @@ dispatch process or has two. `--build-only` builds the configurations and runs n
 
 The C++ optimization level is chosen per kind of code. The generated files that hold only
 test processes are compiled at `-O0`, as Verilator's code that runs once, because those
-processes spend almost all of their time suspended (about 1% of a run in a profile taken by hand). The evaluation code
-is compiled at `-O1`, except in the builds whose tests run for seconds only (`default`,
-`noserial` and the two fail-log unit builds), which compile it at `-O0`. The top-level
-builds keep one object per generated file. Within each build the tests that run for minutes
+processes spend almost all of their time suspended (about 1% of a run in a profile taken by
+hand). The evaluation code is compiled at `-O1`, except in the builds whose tests run for
+seconds only (`default`, `noserial`, the two fail-log unit builds and the register header
+unit build), which compile it at `-O0`. The top-level builds keep one object per generated
+file. Within each build the tests that run for minutes
 start first, so that a machine with two cores does not end the run waiting on one of them.
 
 The C++ compiler runs through ccache. Its cache sits in the build folder (`build/sim/ccache`
