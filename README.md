@@ -230,6 +230,7 @@ figures.
 | cover points | every point hit | 91 of 91 | `make coverage` |
 | formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 482 CPU s in all, the longest task 73 CPU s | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
+| register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not met: 2,086 s (34.8 minutes) and 15,493 CPU s on 8 cores with nothing else running (see Check times). On 2 cores not measured; at 15,493 CPU s it would take at least 7,747 s (129 minutes) | `.ci/run` (`make lint elab test coverage formal mutants`) |
