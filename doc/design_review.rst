@@ -89,8 +89,8 @@ First review
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
        a reduced build, part by part because the reduced build is still 68,405 cells
        (``make synth-pnr``).
-     - not yet covered. ``make pnr`` routed ``rl_bira``, ``rl_access`` and ``rl_repair``
-       clean on earlier RTL, and no part of the current RTL yet (see Known issues)
+     - ``make pnr``: every part of the current RTL routed with no DRC violation and no
+       negative slack at either corner; paths between parts are not timed
    * - F12
      - Conservation was stated in events while one event makes many records.
      - medium
@@ -314,7 +314,8 @@ time and power-on aims of the plan.
      - medium
      - Lay out the reworked RTL one or two parts at a time, with a flop clock pin as the
        reference.
-     - not yet covered (see Known issues)
+     - ``make pnr``: the memory side routed with +14.8 ps worst hold slack at BC, and every
+       other part passed
 
 Review of the power-on confirmation
 -----------------------------------

@@ -117,31 +117,6 @@ Checks not yet run or not yet passing
 
    * - Check
      - State
-   * - ``make pnr``
-     - Fails, so the version stays below 1.0. Three attempts were made on earlier RTL and one
-       on the current RTL, with the port budgets counted from a flop clock pin (never an SRAM
-       macro) and hold repaired to a 20 ps margin at clock-tree synthesis. In that run the
-       memory side (16,239 cells and 3 macros) and ``rl_ora`` (17,255 cells) ran two at a
-       time on two cores each. The memory side passed clock-tree synthesis with 1,031 hold
-       buffers, and after global routing it had +844.8 ps worst core clock setup slack (WC),
-       +13.7 ps worst hold slack (BC, ``func_addr`` into the 64 x 21 macro), and TCK setup
-       +5,940.8 ps (WC) and hold +21.4 ps (BC). The -7.9 ps hold at BC of the earlier
-       attempt, from a macro clock pin as the reference, is gone at global routing.
-       ``rl_ora`` passed clock-tree synthesis with 137 hold buffers and after global routing
-       had +744.4 ps worst setup slack (WC) and +21.4 ps worst hold slack (BC). No part had a
-       setup or hold violation at either corner after global routing. The detailed routing of
-       both was stopped unfinished in its second iteration, at 50% with 2,519 violations on
-       the memory side and at 20% on ``rl_ora`` (3,378 and 4,052 violations after the first
-       iteration), so no part of the current RTL is routed, and ``rl_bira``, ``rl_access``
-       and ``rl_repair`` were not started. The best routed figures are from the third
-       attempt, on the RTL before the TAP shift counter and the rework of the collar
-       interface and the comparator lanes: ``rl_bira`` (15,465 cells), ``rl_access`` (11,955
-       cells) and ``rl_repair`` (9,413 cells) routed with no unrouted net, no router DRC
-       violation and positive slack at both corners, the lowest being hold +5.8 ps at BC on
-       ``rl_bira``. Both netlist checks pass on the 68,405-cell netlist of the run on the
-       current RTL: the reset check from X in Icarus, and the March C- test with injected
-       faults (March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference
-       from the model).
    * - Flop models of the netlist March C- test
      - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
        assignments, and in a large netlist a flop can take the new value of the flop before

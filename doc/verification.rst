@@ -725,9 +725,9 @@ These checks run outside CI, because they take hours or a machine of their own:
 * ``make synth-pnr``, on the layout build.
 * ``make pnr``, which also runs the two netlist checks on the synthesized netlist of the
   layout build: the reset from X in Icarus, and ``march_faults`` on the ``netlist``
-  configuration under Verilator. In its run on the current RTL the memory side and
-  ``rl_ora`` were stopped in detailed routing, ``rl_bira``, ``rl_access`` and
-  ``rl_repair`` were not started, and both netlist checks passed.
+  configuration under Verilator. Its run on the current RTL, made in two goes (see the
+  README), routed all five parts with no DRC violation and no negative slack at either
+  corner, and both netlist checks passed.
 
 A few figures of Known issues come from runs that no target makes: the comparison of the
 nonblocking flop models with the library models in Icarus, a profile of

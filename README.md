@@ -6,10 +6,9 @@ of memories in lockstep, with double reads for deceptive read-destructive faults
 failing cell in a deduplicating fail log, analyses redundancy over two spare rows and two spare
 columns per memory, and applies soft repairs from an eFuse image and from its own analysis.
 
-Version 0.9. Release 1.0 waits for a layout of every part with every net routed, no router
-DRC violation and no negative slack (`make pnr`). Three of the five layout parts passed on
-earlier RTL, and no part of the current RTL has finished detailed routing yet. The open
-items are listed under Known issues.
+Version 1.0. Every feature of the specification is in the RTL and wired into the top, and
+the layout build passes `make pnr` part by part. The open items are listed under Known
+issues.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -238,7 +237,7 @@ figures.
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 68,405 cells and 9,099 flops (`rl_ora` 17,329, `rl_bira` 16,938, `rl_access` 12,677, `rl_repair` 8,852, `rl_sched` 5,265, collars 4,906, `rl_seq` 2,428), +461.4 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | not met on the current RTL. The memory side and `rl_ora` were stopped in the second iteration of detailed routing (3,378 and 4,052 violations after the first). After global routing, the memory side (16,239 cells and 3 macros) had core clock setup +844.8 ps (WC) and hold +13.7 ps (BC), TCK setup +5,940.8 ps (WC) and hold +21.4 ps (BC), and `rl_ora` (17,255 cells, no TCK path) had setup +744.4 ps (WC) and hold +21.4 ps (BC), with no setup or hold violation at either corner. `rl_bira`, `rl_access` and `rl_repair` were not laid out on this RTL (see Known issues) | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,759 cells and 3 macros) core clock +882.9 and +14.8 ps, TCK +5,940.0 and +20.6 ps; `rl_ora` (16,269 cells) +812.1 and +19.3 ps; `rl_bira` (15,825 cells) +607.2 and +19.5 ps; `rl_access` (13,165 cells) core clock +634.5 and +14.6 ps, TCK +2,861.7 and +38.0 ps; `rl_repair` (8,946 cells) +211.2 and +16.6 ps. Paths between parts are not timed | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) on the 68,405-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed on the same netlist: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
@@ -322,13 +321,14 @@ prints one line per part and a total: routed or not, router DRC count, worst set
 slack per corner and per clock, cell count and area. It fails on a missing report, a figure
 it cannot parse, an unrouted net, a DRC violation or a negative slack.
 
-In the last `make pnr` run, on the current RTL, the memory side and `rl_ora` ran first, two
-parts at a time on two cores each. Both passed clock-tree synthesis (1,031 and 137 hold
-buffers) and global routing with positive setup and hold slack at both corners, and their
-detailed routing was stopped unfinished in its second iteration, so `make pnr` failed and
-the other three parts were not started (see Known issues for the figures reached). The
-detailed routing of the memory side needed up to 6.6 GB, so keep `RL_PNR_JOBS` at two on a
-machine of 24 GB that runs other work.
+The last `make pnr` run on the current RTL was made in two goes from the same netlist, config
+and SDC. The first synthesized the wrapper, cut the five parts, passed both netlist checks and
+took the memory side and `rl_ora` through global routing, two parts at a time on two cores
+each, and was stopped in their detailed routing. The second resumed those two parts at
+detailed routing on three cores each, then laid out `rl_access` and `rl_repair` on four cores
+each and `rl_bira` on six, never more than two parts at a time, and `syn/pnr_summary.py`
+passed all five. The detailed routing of the memory side took 41 minutes and peaked at
+7.6 GB, so keep `RL_PNR_JOBS` at two on a machine of 24 GB that runs other work.
 
 ### Netlist checks
 
