@@ -1,0 +1,1 @@
+-f rtl/rl_lbist_files.f
