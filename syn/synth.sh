@@ -14,11 +14,19 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "${FLOW_HOME}/Makefile" ]; then
   exit 1
 fi
 
-# Pick the default build or the layout build
+# Pick the default build, the layout build or the logic BIST build
+sta_script=syn/sta.tcl
+sdc="${root}/syn/constraint.sdc"
 case "${build}" in
   default)
     config="${root}/syn/config_synth.mk"
     top=rl_top
+    ;;
+  lbist)
+    config="${root}/syn/lbist_config.mk"
+    top=rl_lbist_top
+    sta_script=syn/lbist_sta.tcl
+    sdc="${root}/syn/lbist_constraint.sdc"
     ;;
   pnr)
     config="${root}/syn/config.mk"
@@ -64,8 +72,8 @@ fi
 echo "synth: OpenSTA at the slow corner"
 libs=$("${flow[@]}" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
 if ! RL_LIBS="${libs}" RL_NETLIST="${netlist}" RL_TOP="${top}" \
-  RL_SDC="${root}/syn/constraint.sdc" \
-  sta -no_init -no_splash -exit syn/sta.tcl >"${build_dir}/sta.log" 2>&1; then
+  RL_SDC="${sdc}" \
+  sta -no_init -no_splash -exit "${sta_script}" >"${build_dir}/sta.log" 2>&1; then
   tail -20 "${build_dir}/sta.log"
   echo "synth: FAILED, timing did not run"
   exit 1

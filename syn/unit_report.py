@@ -15,6 +15,11 @@ UNITS = [
     (r"g_bira", "bira"),
     (r"u_verdict", "bira"),
     (r"u_repair", "repair"),
+    # Logic BIST units
+    (r"u_ctrl", "ctrl"),
+    (r"u_prpg", "prpg"),
+    (r"u_compact", "compact"),
+    (r"g_occ\[\d+\]", "occ"),
 ]
 TOP_LIST = 12
 
