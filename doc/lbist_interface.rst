@@ -293,8 +293,11 @@ Every flop resets synchronously, with these exceptions, which assert their reset
 release it on their own clock through a reset synchronizer: the select flops of the codec
 clock mux, the codec reset synchronizer and the OCC control flops in each ``dom_clk`` domain.
 They are the exceptions because their clock may be stopped during a reset. A core reset
-(``rst_n`` low) therefore selects ``clk`` for the codec even when ``scan_clk`` is stopped, and
-returns every OCC to functional pass-through even when its domain clock is stopped.
+(``rst_n`` low) clears both select flops of the codec clock mux at once, so the codec clock
+stays low during the reset, and after the reset the ``clk`` select rises on ``clk``, giving
+only full pulses. The codec therefore runs on ``clk`` after a reset even when ``scan_clk`` is
+stopped, and every OCC returns to functional pass-through even when its domain clock is
+stopped.
 
 .. list-table:: What each reset does alone
    :header-rows: 1
@@ -317,6 +320,7 @@ returns every OCC to functional pass-through even when its domain clock is stopp
      - There is none. A stopped ``dom_clk`` holds its OCC where it is (see Capture)
 
 After a reset ends, the first ``clk`` cycle can carry an APB access phase, and it is served.
+A read in that cycle returns the reset values, because its setup phase ended at a reset edge.
 After a TDR reset, the first Capture-DR captures ``READY`` as 1 only once the core half has
 dropped its acknowledge of any earlier request.
 
@@ -420,7 +424,7 @@ with code LOCKED and changes nothing.
      - ``DOMAIN_MASK``
      - RW, locked
      - all domains
-     - ``[7:0]`` one bit per domain that captures
+     - ``[7:0]`` one bit per domain that captures. All eight bits are stored and read back
    * - ``0x054``
      - ``CAPTURE_TIMEOUT``
      - RW, locked
@@ -517,8 +521,11 @@ The TDR is 43 bits long. Bit 0 is shifted out first on ``tdr_tdo`` and ``tdr_tdi
      - 1 write, 0 read
      - 0
 
-An Update-DR sends an access only when ``READY`` is set and exactly 43 Shift-DR cycles came
-after the last Capture-DR; any other update is dropped and sets ERROR. A sent access crosses
+An Update-DR sends an access only when ``READY`` was set at the last Capture-DR and still is,
+and exactly 43 Shift-DR cycles came after that Capture-DR; any other update is dropped. The
+captured ERROR bit shows the outcome of the last update: 1 if it was dropped or its access was
+rejected, 0 if its access was served. A dropped update does not change the ERROR register.
+A request that a TDR reset withdraws before the core half has served it is not served. A sent access crosses
 to ``clk`` by a four-phase level handshake (request, acknowledge, request low, acknowledge
 low) through two-flop synchronizers in both directions, so a reset on either side can neither
 fake nor repeat a transfer. ``READY`` falls when an access is sent and rises when the
@@ -645,7 +652,8 @@ the commands marked.
      - a seed of zero
      - 1
 
-A write to ``ERROR`` clears it and is not itself rejected. Every rejection, and a power-on
+A write to ``ERROR`` with every strobe set clears it and is not itself rejected; one with
+a strobe missing is rejected with BAD_ACCESS and clears nothing. Every rejection, and a power-on
 program that fails a check, increments COUNT (saturating at 255) and sets CODE and SOURCE.
 
 Abort
@@ -656,23 +664,29 @@ have posted its own status at the end of that same cycle. The command then ends 
 with one completion status and one interrupt, unless a time-out occurs while it stops, which
 ends it with TIMEOUT instead. A run stops at once between shift pulses, or after the capture
 handshake in progress has completed (the domains not yet requested are not requested), then
-leaves test mode as at the end of a run. A clock switch in progress runs to its end, and the
-mode is then the one that the switch reached. ABORTED is posted within ``3 x CT + 16`` cycles
-of the abort. The MISR keeps the value it had when the run stopped.
+leaves test mode as at the end of a run. ABORT during ENTER_COMPRESSION, ENTER_BYPASS or
+EXIT_TESTER lets the command run to its end and only replaces PASS with ABORTED, so ENTER ends
+in its tester mode with the OCCs in test mode, and EXIT ends in IDLE with every OCC in
+functional mode. ABORTED is posted within ``3 x (CT + 2) + 16`` cycles of the abort in a run,
+and within ``SWITCH_TIMEOUT + 3 x (CT + 2) + 16`` cycles in the other commands. The MISR keeps the value it had when the run stopped.
 
 Time-outs and watchdog
 ^^^^^^^^^^^^^^^^^^^^^^
 
 Every wait for OCC reports (entry to test mode, each request's done rising, each request's
-done falling, exit from test mode) is bounded by CT cycles, and a clock switch by
-SWITCH_TIMEOUT cycles. A wait that runs out ends the command with TIMEOUT and
+done falling, exit from test mode) starts in the cycle after the controller changes the level
+and ends in the cycle in which the synchronized report is seen; a report not seen within CT
+cycles times out. One domain's handshake, from its request rising to the cycle in which the
+next request may rise, therefore takes at most ``2 x (CT + 2)`` cycles. A clock switch is
+bounded by SWITCH_TIMEOUT cycles. A switch needs at most four falling edges of each of the two
+clocks and two ``clk`` cycles, so SWITCH_TIMEOUT covers a ``scan_clk`` of 2 MHz or faster. A wait that runs out ends the command with TIMEOUT and
 ``TIMEOUT_SOURCE`` naming the lowest domain whose report is missing, or the switch. A request
 that timed out is withdrawn (its level falls), and the run leaves test mode as at the end of a
 run.
 
 A run also has a watchdog, computed when START_LBIST is accepted from the configuration as
 
-``W = (P + 1) x (L x D + 2 x S + 8) + (2 x P x N + 4) x CT + 64``
+``W = (P + 1) x (L x D + 2 x S + 8) + (2 x P x N + 4) x (CT + 2) + 64``
 
 where N is the number of domains in DOMAIN_MASK. A run not ended W cycles after its acceptance
 ends with TIMEOUT and source 9. The computation takes at most 48 cycles, counted in W.
@@ -710,7 +724,7 @@ Cycle counts: from the cycle in which ``cut_scan_enable`` rises, the first shift
 is at cycle S + D − 1 and the last at S + L x D − 1; ``cut_scan_enable`` falls in cycle
 S + L x D, and the first capture request rises in cycle 2 x S + L x D. In the cycle after the
 last capture handshake has ended, ``cut_scan_enable`` rises for the next phase. The capture part of a
-pattern is bounded by ``2 x N x CT`` cycles, but its length depends on the domain clocks.
+pattern is bounded by ``2 x N x (CT + 2)`` cycles, but its length depends on the domain clocks.
 
 PRPG and phase shifter
 ----------------------
@@ -1020,10 +1034,11 @@ and the command ends with TIMEOUT naming the domain, in IDLE.
 
 EXIT_TESTER first switches the codec clock back to ``clk``. If that switch times out (for
 example because ``scan_clk`` is stopped), the select stays on ``scan_clk``, the command ends
-with TIMEOUT (source 8) and the session stays in its mode; a core reset always ends it. Once
-the switch has completed, MODE becomes IDLE, test mode is lowered to every OCC and the
+with TIMEOUT (source 8) and the session stays in its mode; a core reset always ends it. A tester capture in progress when EXIT_TESTER is accepted ends
+first (the domains not yet requested are not requested), within ``2 x N x (CT + 2)`` cycles.
+Once the switch has completed, MODE becomes IDLE, test mode is lowered to every OCC and the
 command waits for every OCC to report functional mode. It ends with TIMEOUT if that wait runs
-out, with ERROR if TESTER_PROTOCOL or TESTER_TIMEOUT was set during the session, and with
+out, with ERROR if TESTER_PROTOCOL or TESTER_TIMEOUT is set when the exit completes, and with
 PASS otherwise.
 
 In a tester session the tester owns ``scan_clk``, ``scan_en`` and the channels, and
@@ -1046,51 +1061,18 @@ A shift phase in compression mode has three parts, counted in edges with ``scan_
    shifter on the PRPG value before the edge, and then the PRPG steps and takes the injection
    vector.
 
-After the L-th chain-shift edge the counter returns to the start of a phase. The chain shift
+After the L-th chain-shift edge the counter returns to the start of a phase. The PRPG holds
+at preamble edges. The phase counter and the PRPG advance at every edge with ``scan_en`` high
+even while the shift permit is low (after a tester-protocol error), and only the shift gates
+stay closed. The chain shift
 gates stay closed during the preamble and the initialization. The per-pattern mask loaded in
 a phase applies to that phase's unload and holds until the next preamble. It is zero after a
 core reset.
 
-The injection vector XORs channel k into PRPG bits ``(4k + 2) mod 64`` and
-``(4k + 33) mod 64``:
-
-.. list-table:: Injector positions
-   :header-rows: 1
-
-   * - Channel
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-     - 8
-     - 9
-     - 10
-     - 11
-     - 12
-     - 13
-     - 14
-     - 15
-   * - PRPG bits
-     - 2, 33
-     - 6, 37
-     - 10, 41
-     - 14, 45
-     - 18, 49
-     - 22, 53
-     - 26, 57
-     - 30, 61
-     - 34, 1
-     - 38, 5
-     - 42, 9
-     - 46, 13
-     - 50, 17
-     - 54, 21
-     - 58, 25
-     - 62, 29
+The injection vector XORs channel k into PRPG bit ``floor(64 x k / NUM_SCAN_IN)``, one bit per
+channel. In the default build (four channels) these are bits 0, 16, 32 and 48. The
+injectors are spread this evenly so that the INIT_LEN initialization edges reach every one of
+the 64 register bits (the reachable space has rank 64 for every NUM_SCAN_IN).
 
 Every chain load is therefore a linear function over GF(2) of the channel bits of the phase's
 initialization and chain-shift edges, and a test cube's care bits can be solved onto channel
@@ -1099,7 +1081,8 @@ bits by Gaussian elimination.
 The compactor XORs the masked output of every chain i onto channel ``i mod NUM_SCAN_OUT``
 into the scan-out register, which takes a new value at every codec clock edge in a tester
 session. The value on ``scan_out`` after an edge is therefore the compaction of the chain
-outputs before that edge: after chain-shift edge j it is formed from what the chains showed
+outputs before that edge, with the per-pattern mask as it stood before that edge (at preamble
+edge c, rows 0 to c − 1 new and the rest old): after chain-shift edge j it is formed from what the chains showed
 before edge j. In chain i of length ``len_i`` that is the captured bit of flop
 ``len_i − 1 − j`` while ``j < len_i``, and a bit loaded in the same phase after that.
 
@@ -1112,7 +1095,8 @@ next, and the output of the last reaches ``scan_out[p]`` through the scan-out re
 Channels ``scan_out[p]`` for p at or above NUM_PATH are driven low. Every ``scan_clk`` edge
 with ``scan_en`` high shifts every chain.
 
-Outside the tester modes ``scan_out`` is low.
+Outside the tester modes ``scan_out`` is low from the first codec clock edge after the mode
+ends.
 
 Tester capture
 ^^^^^^^^^^^^^^
@@ -1120,11 +1104,13 @@ Tester capture
 The controller watches ``scan_en`` through a two-flop synchronizer in ``clk``. When it sees
 ``scan_en`` fall, it drops the shift permit, waits S cycles and runs the capture over the
 enabled domains exactly as in LBIST. The permit rises again after the last handshake, once
-``scan_en`` is seen low. The tester must keep ``scan_en`` low for at least
-``S + 8 + 2 x N x CT`` ``clk`` cycles after it lowers it, and it should stop ``scan_clk`` low or
+``scan_en`` is seen low. After a tester-protocol error the permit stays low until ``scan_en``
+is seen low, and after a capture time-out in a tester session it stays low for the rest of
+the session. The tester must keep ``scan_en`` low for at least
+``S + 8 + 2 x N x (CT + 2)`` ``clk`` cycles after it lowers it, and it should stop ``scan_clk`` low or
 keep it running during that time. If ``scan_en`` is seen high before the capture has ended,
-TESTER_PROTOCOL is set, the domains not yet requested are not requested, and the shift gates
-stay closed until the capture has ended. A capture handshake that times out sets
+TESTER_PROTOCOL is set and the domains not yet requested are not requested. CAPTURES counts
+the tester captures of the session. A capture handshake that times out sets
 TESTER_TIMEOUT and TIMEOUT_SOURCE, and its request is withdrawn.
 
 Capture and OCCs
@@ -1162,8 +1148,10 @@ The controller serves one domain at a time in index order.
    * - done
      - rises at the first rising edge of ``dom_clk[d]`` after the last pulse
    * - stopped domain clock
-     - the OCC holds where it is; the controller's wait times out and the request falls, so a
-       restarted clock finishes no stale request
+     - the OCC holds where it is; the controller's wait times out and the request falls. A
+       restarted clock may complete a pulse train that was already enabled when it stopped,
+       but only before its OCC reports functional mode, and the permit rule of Tester capture
+       keeps the shift gates closed after such a time-out
    * - reset
      - asserts without a clock, releases two ``dom_clk`` edges after ``rst_n`` rises
 
@@ -1178,11 +1166,16 @@ Power-on program
 
 At the end of the first ``clk`` cycle after a core reset, ``autostart`` is sampled into
 ``POWERON.AUTOSTART``. If it is high, the configuration registers are loaded from the ``por_``
-ties (PULSES 2, ``STOP.EN`` 0, ``PATTERN_MASK_EN`` 0) and START_LBIST is issued with source
-power-on. From that first cycle BUSY reads 1. A command in that first cycle sees the block
-busy, so it is rejected as BUSY, except ABORT, which ends the power-on run with ABORTED, and
-CLEAR_STATUS. A power-on program that fails a check ends with ERROR and its code in the ERROR
-register. When the power-on run posts its status, ``lbist_done`` rises and ``lbist_pass`` is
+ties (PULSES 2, ``STOP.EN`` 0, ``PATTERN_MASK_EN`` 0, the stop pattern unchanged) and
+START_LBIST is issued with source power-on. The power-on program is checked like
+START_LBIST with codes 8 to 15 only: OCC_NOT_READY is not checked, because the OCC reports
+are still settling in that cycle, and the Test mode step waits for every OCC as in any run,
+so a domain that never reports ends the run with TIMEOUT naming it. In that first cycle a
+command is rejected as BUSY and a configuration write as LOCKED, except ABORT, which ends the
+power-on run with ABORTED, and CLEAR_STATUS. A read in that cycle returns the reset values,
+and BUSY reads 1 from the second cycle. An APB access in that first cycle is applied to
+ERROR before the power-on program's own record. A power-on program that fails a check ends
+with ERROR and its code in the ERROR register, with SOURCE 2. When the power-on run posts its status, ``lbist_done`` rises and ``lbist_pass`` is
 set if the status is PASS. Both hold until the next core reset.
 
 Requests that meet
@@ -1216,7 +1209,15 @@ Requests that meet
    * - core reset during a TDR handshake
      - request withdrawn, READY low until the reset has ended and the acknowledge is low
    * - ``scan_en`` rises during a tester capture
-     - TESTER_PROTOCOL, remaining domains cancelled, shift gates closed until the capture ends
+     - TESTER_PROTOCOL, remaining domains cancelled, shift gates closed until ``scan_en`` is
+       seen low
+   * - EXIT_TESTER during a tester capture
+     - the capture in progress ends first (domains not yet requested are not requested), then
+       the switch
+   * - ABORT during ENTER or EXIT
+     - the command runs to its end; ABORTED replaces PASS
+   * - configuration write in the first cycle after reset with ``autostart`` high
+     - rejected, LOCKED
    * - domain clock stops during a capture
      - TIMEOUT naming the domain; the request falls
 
@@ -1234,10 +1235,11 @@ Bounds
    * - shift phase
      - exactly L x D cycles
    * - capture of one domain
-     - 2 x CT cycles at most
+     - 2 x (CT + 2) cycles at most
    * - clock switch
      - SWITCH_TIMEOUT cycles at most
    * - abort to ABORTED
-     - 3 x CT + 16 cycles at most
+     - 3 x (CT + 2) + 16 cycles at most in a run, SWITCH_TIMEOUT + 3 x (CT + 2) + 16 in the
+       other commands
    * - run
      - the watchdog W

@@ -46,11 +46,6 @@ package rl_lbist_pkg;
   localparam logic [MISR_W-1:0] MISR_TAPS = (MISR_W'(1) << 1) | (MISR_W'(1) << 3) |
       (MISR_W'(1) << 4);
 
-  // Injector positions of channel k
-  localparam int INJECT_STRIDE = 4;
-  localparam int INJECT_FIRST = 2;
-  localparam int INJECT_SECOND = 33;
-
   // Clock switch bound in clk cycles
   localparam int SWITCH_TIMEOUT = 1024;
   localparam int SWITCH_COUNT_W = $clog2(SWITCH_TIMEOUT + 1);
@@ -205,13 +200,9 @@ package rl_lbist_pkg;
     return {state[MISR_W-2:0], state[MISR_W-1]} ^ ({MISR_W{state[MISR_W-1]}} & MISR_TAPS) ^ data;
   endfunction
 
-  // PRPG bits that channel k injects into
-  function automatic int inject_first(input int channel);
-    return (INJECT_STRIDE * channel + INJECT_FIRST) % PRPG_W;
-  endfunction
-
-  function automatic int inject_second(input int channel);
-    return (INJECT_STRIDE * channel + INJECT_SECOND) % PRPG_W;
+  // PRPG bit that channel k injects into, spread evenly over the register
+  function automatic int inject_position(input int channel, input int num_scan_in);
+    return (PRPG_W * channel) / num_scan_in;
   endfunction
 
   // Ceiling of a / b on constants
