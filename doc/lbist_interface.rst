@@ -320,7 +320,8 @@ stopped.
      - There is none. A stopped ``dom_clk`` holds its OCC where it is (see Capture)
 
 After a reset ends, the first ``clk`` cycle can carry an APB access phase, and it is served.
-A read in that cycle returns the reset values, because its setup phase ended at a reset edge.
+A read in that cycle returns the reset values, because its setup phase ended at a reset edge,
+except that STATUS.BUSY reads 1 when ``autostart`` is high (see Power-on program).
 After a TDR reset, the first Capture-DR captures ``READY`` as 1 only once the core half has
 dropped its acknowledge of any earlier request.
 
@@ -529,7 +530,9 @@ A request that a TDR reset withdraws before the core half has served it is not s
 to ``clk`` by a four-phase level handshake (request, acknowledge, request low, acknowledge
 low) through two-flop synchronizers in both directions, so a reset on either side can neither
 fake nor repeat a transfer. ``READY`` falls when an access is sent and rises when the
-acknowledge has fallen again. ERROR then tells whether the access was rejected, and the read
+acknowledge has fallen again, within 8 ``tck`` cycles and 10 ``clk`` cycles of the Update-DR
+that sent it, and within the same time after a TDR reset or a core reset has ended. A tester
+waits that long (in Run-Test/Idle) before it captures the result. ERROR then tells whether the access was rejected, and the read
 data of a read is captured at the next Capture-DR.
 
 APB and the TDR share one register space and every rule of this specification. When both
@@ -1172,8 +1175,8 @@ START_LBIST with codes 8 to 15 only: OCC_NOT_READY is not checked, because the O
 are still settling in that cycle, and the Test mode step waits for every OCC as in any run,
 so a domain that never reports ends the run with TIMEOUT naming it. In that first cycle a
 command is rejected as BUSY and a configuration write as LOCKED, except ABORT, which ends the
-power-on run with ABORTED, and CLEAR_STATUS. A read in that cycle returns the reset values,
-and BUSY reads 1 from the second cycle. An APB access in that first cycle is applied to
+power-on run with ABORTED, and CLEAR_STATUS. BUSY reads 1 from that first cycle on, also in a
+read whose setup phase ended at the last reset edge. An APB access in that first cycle is applied to
 ERROR before the power-on program's own record. A power-on program that fails a check ends
 with ERROR and its code in the ERROR register, with SOURCE 2. When the power-on run posts its status, ``lbist_done`` rises and ``lbist_pass`` is
 set if the status is PASS. Both hold until the next core reset.
@@ -1229,6 +1232,8 @@ Bounds
 
    * - Item
      - Bound
+   * - TDR access, Update-DR to READY
+     - 8 ``tck`` cycles and 10 ``clk`` cycles at most
    * - rejection of a malformed command
      - in the access phase of its write (APB), or in the ``clk`` cycle in which the TDR
        access is served; ERROR register one cycle later; always within 64 ``clk`` cycles
