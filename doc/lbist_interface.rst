@@ -290,8 +290,11 @@ tester modes. The mux switches only on a command, while no run is in progress, a
 clock it has selected as a level synchronized into ``clk`` (``STATUS.CODEC_SCAN``).
 
 Every flop resets synchronously, with these exceptions, which assert their reset at once and
-release it on their own clock through a reset synchronizer: the select flops of the codec
-clock mux, the codec reset synchronizer and the OCC control flops in each ``dom_clk`` domain.
+release it on their own clock through a reset synchronizer: the ``clk``-side select flops of
+the codec clock mux, the codec reset synchronizer and the OCC control flops in each
+``dom_clk`` domain. The ``scan_clk``-side select flops of the mux reset with ``rst_n`` itself,
+which releases while their input is low, because the select stays on ``clk`` through and after
+a reset.
 They are the exceptions because their clock may be stopped during a reset. A core reset
 (``rst_n`` low) clears both select flops of the codec clock mux at once, so the codec clock
 stays low during the reset, and after the reset the ``clk`` select rises on ``clk``, giving
@@ -683,7 +686,11 @@ cycles times out. One domain's handshake, from its request rising to the cycle i
 next request may rise, therefore takes at most ``2 x (CT + 2)`` cycles. A clock switch is
 bounded by SWITCH_TIMEOUT cycles. A switch needs at most four falling edges of each of the two
 clocks and two ``clk`` cycles, so SWITCH_TIMEOUT covers a ``scan_clk`` of 2 MHz or faster. A wait that runs out ends the command with TIMEOUT and
-``TIMEOUT_SOURCE`` naming the lowest domain whose report is missing, or the switch. A request
+``TIMEOUT_SOURCE`` naming the lowest domain whose report is missing, or the switch. A command
+reports the first time-out it met, and a time-out in a tester session writes
+``TIMEOUT_SOURCE`` at once. A time-out met before an ABORT still ends the run with TIMEOUT, but
+an ABORT accepted in the cycle in which the command posts gives ABORTED (see Abort). The
+watchdog posts TIMEOUT in cycle W exactly. A request
 that timed out is withdrawn (its level falls), and the run leaves test mode as at the end of a
 run.
 
@@ -700,8 +707,10 @@ LBIST run
 START_LBIST runs P patterns of shift length L at divider D, with S settle cycles, capturing
 the domains of DOMAIN_MASK with PULSES pulses each, in these steps:
 
-#. Test mode. Raise test mode to every OCC and wait until every OCC reports test mode with
-   its functional gate closed.
+#. Test mode. Wait until the codec clock mux reports ``clk`` selected (it does a few cycles
+   after a core reset), then raise test mode to every OCC and wait until every OCC reports
+   test mode with its functional gate closed. Each wait is bounded by CT; the first times out
+   with source 8.
 #. Seed. Load the PRPG with the seed and clear the MISR, in one cycle.
 #. Shift phase f, for f = 0 to F, where F is P, or K + 1 with ``STOP.EN``.
 
@@ -1032,8 +1041,10 @@ ENTER_COMPRESSION and ENTER_BYPASS switch the codec clock to ``scan_clk`` (bound
 SWITCH_TIMEOUT) and then raise test mode to every OCC (bounded by CT). When both have
 completed the command ends with PASS and MODE becomes COMPRESSION or BYPASS. If the switch
 times out, the mux select returns to ``clk`` and the command ends with TIMEOUT (source 8) in
-IDLE. If the OCC entry times out, test mode is lowered, the codec clock returns to ``clk``,
-and the command ends with TIMEOUT naming the domain, in IDLE.
+IDLE. If the OCC entry times out, test mode is lowered (with the functional-mode wait bounded by CT),
+the codec clock returns to ``clk``, and the command ends with TIMEOUT naming the domain, in
+IDLE. Should that switch back time out as well, TIMEOUT is still posted, and the mux takes
+``clk`` as soon as ``scan_clk`` runs.
 
 EXIT_TESTER first switches the codec clock back to ``clk``. If that switch times out (for
 example because ``scan_clk`` is stopped), the select stays on ``scan_clk``, the command ends
@@ -1112,8 +1123,10 @@ is seen low, and after a capture time-out in a tester session it stays low for t
 the session. The tester must keep ``scan_en`` low for at least
 ``S + 8 + 2 x N x (CT + 2)`` ``clk`` cycles after it lowers it, and it should stop ``scan_clk`` low or
 keep it running during that time. If ``scan_en`` is seen high before the capture has ended,
-TESTER_PROTOCOL is set and the domains not yet requested are not requested. CAPTURES counts
-the tester captures of the session. A capture handshake that times out sets
+TESTER_PROTOCOL is set and the domains not yet requested are not requested; a rise seen in the
+S settle cycles before the first request cancels that capture entirely. A capture that times
+out requests no further domains. CAPTURES counts the tester captures of the session; it is
+cleared when START_LBIST or ENTER is accepted. A capture handshake that times out sets
 TESTER_TIMEOUT and TIMEOUT_SOURCE, and its request is withdrawn.
 
 Capture and OCCs
@@ -1151,10 +1164,10 @@ The controller serves one domain at a time in index order.
    * - done
      - rises at the first rising edge of ``dom_clk[d]`` after the last pulse
    * - stopped domain clock
-     - the OCC holds where it is; the controller's wait times out and the request falls. A
-       restarted clock may complete a pulse train that was already enabled when it stopped,
-       but only before its OCC reports functional mode, and the permit rule of Tester capture
-       keeps the shift gates closed after such a time-out
+     - the OCC holds where it is; the controller's wait times out and the request falls. The
+       functional gate's enable is gated by the request level itself, so a request withdrawn
+       while the clock is stopped gives no pulse and no done when the clock restarts. The
+       permit rule of Tester capture keeps the shift gates closed after such a time-out as well
    * - reset
      - asserts without a clock, releases two ``dom_clk`` edges after ``rst_n`` rises
 
