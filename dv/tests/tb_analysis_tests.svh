@@ -580,7 +580,7 @@ task automatic test_poweron_confirm(input bit two_faults);
 
   // Predict the power-on sequence with its confirmation rounds
   poweron_empty_image(image);
-  poweron_program_fuse(image);
+  fuse_write_image(image);
   tb_fault_pkg::monitor_clear_all();
   model_ref.predict_power_on(image);
   check(model_ref.run_verdict[0][memory] == tb_model_pkg::VERDICT_UNCONFIRMED, $sformatf(

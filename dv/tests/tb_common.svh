@@ -513,19 +513,48 @@ function automatic logic [31:0] fuse_entry_b(input int memory, input repair_t re
   return {6'(memory), repair.col1_en, repair.col1, repair.col0_en, repair.col0};
 endfunction
 
-// Write an image with one entry per listed memory into the fuse model
-task automatic fuse_program(input int memories[$], input repair_t repairs[$]);
+// One image entry: memory, spares and defective flags
+typedef struct {
+  int memory;
+  repair_t spares;
+  logic [3:0] flags;
+} image_entry_t;
+
+localparam logic [7:0] FUSE_VERSION_2 = 8'h02;
+
+// CRC word closing the image words
+function automatic logic [31:0] fuse_image_crc(input logic [31:0] words[$]);
   logic [31:0] crc = 32'hFFFF_FFFF;
-  logic [31:0] words[$];
-  words.push_back({FUSE_MAGIC, FUSE_VERSION, 8'(memories.size())});
-  foreach (memories[index]) begin
-    words.push_back(fuse_entry_a(repairs[index]));
-    words.push_back(fuse_entry_b(memories[index], repairs[index]));
-  end
   foreach (words[index]) crc = crc32_word(crc, words[index]);
-  words.push_back(~crc);
-  fuse.clear_image(32'h0);
+  return ~crc;
+endfunction
+
+// Image words of version 1 or 2 with a good CRC. Version 1 leaves out the flags.
+function automatic void fuse_image(input logic [7:0] version, input image_entry_t entries[$],
+                                   ref logic [31:0] words[$]);
+  words.delete();
+  words.push_back({FUSE_MAGIC, version, 8'(entries.size())});
+  foreach (entries[index]) begin
+    words.push_back(fuse_entry_a(entries[index].spares));
+    words.push_back(fuse_entry_b(entries[index].memory, entries[index].spares));
+    if (version == FUSE_VERSION_2) words.push_back(32'(entries[index].flags));
+  end
+  words.push_back(fuse_image_crc(words));
+endfunction
+
+// Put image words into the fuse model, fill past them
+task automatic fuse_write_image(input logic [31:0] words[$], input logic [31:0] fill = 32'h0);
+  fuse.clear_image(fill);
   foreach (words[index]) fuse.image[index] = words[index];
+endtask
+
+// Write a version 1 image with one entry per listed memory into the fuse model
+task automatic fuse_program(input int memories[$], input repair_t repairs[$]);
+  image_entry_t entries[$];
+  logic [31:0] words[$];
+  foreach (memories[index]) entries.push_back('{memories[index], repairs[index], 4'h0});
+  fuse_image(FUSE_VERSION, entries, words);
+  fuse_write_image(words);
 endtask
 
 // Register map
@@ -695,13 +724,10 @@ task automatic load_element(input int element, input logic [31:0] ops, input log
   reg_write(REG_UCODE + APB_ADDR_W'(8 * element + 4), control);
 endtask
 
-// Image words with a fresh CRC, written into the fuse model
+// Hand-made image words with a fresh CRC, written into the fuse model
 task automatic fuse_write_words(input logic [31:0] words[$]);
-  logic [31:0] crc = 32'hFFFF_FFFF;
-  foreach (words[index]) crc = crc32_word(crc, words[index]);
-  fuse.clear_image(32'h0);
-  foreach (words[index]) fuse.image[index] = words[index];
-  fuse.image[words.size()] = ~crc;
+  words.push_back(fuse_image_crc(words));
+  fuse_write_image(words);
 endtask
 
 task automatic expect_fuse_load(input logic [7:0] status, input string what);

@@ -382,19 +382,6 @@ function automatic void model_program_orders(ref model_element_t elements[$], in
   elements.push_back(model_element(2, 1, background, select, '{1}));
 endfunction
 
-// CRC-32 of image words, least significant byte first
-function automatic logic [31:0] model_crc32(input logic [31:0] words[$]);
-  logic [31:0] crc;
-  crc = 32'hFFFF_FFFF;
-  foreach (words[i]) begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      crc = crc ^ 32'(words[i][8*byte_index+:8]);
-      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-    end
-  end
-  return ~crc;
-endfunction
-
 typedef struct {
   bit row_en[2];
   int row[2];
@@ -404,32 +391,25 @@ typedef struct {
 
 // Load a fuse image and apply it alone
 task automatic model_apply_fuse(input model_spares_t spares[int]);
+  image_entry_t entries[$];
   logic [31:0] words[$];
-  int count;
-  count = 0;
-  words.push_back(32'h0);
   foreach (spares[m]) begin
-    logic [31:0] word_a;
-    logic [31:0] word_b;
-    word_a = '0;
-    word_b = '0;
-    word_a[13:0] = 14'(spares[m].row[0]);
-    word_a[14] = spares[m].row_en[0];
-    word_a[28:15] = 14'(spares[m].row[1]);
-    word_a[29] = spares[m].row_en[1];
-    word_b[11:0] = 12'(spares[m].column[0]);
-    word_b[12] = spares[m].column_en[0];
-    word_b[24:13] = 12'(spares[m].column[1]);
-    word_b[25] = spares[m].column_en[1];
-    word_b[31:26] = 6'(m);
-    words.push_back(word_a);
-    words.push_back(word_b);
-    count++;
+    image_entry_t entry;
+    entry.memory = m;
+    entry.flags = 4'h0;
+    entry.spares = '0;
+    entry.spares.row0 = ADDR_W'(spares[m].row[0]);
+    entry.spares.row0_en = spares[m].row_en[0];
+    entry.spares.row1 = ADDR_W'(spares[m].row[1]);
+    entry.spares.row1_en = spares[m].row_en[1];
+    entry.spares.col0 = PHYS_COL_W'(spares[m].column[0]);
+    entry.spares.col0_en = spares[m].column_en[0];
+    entry.spares.col1 = PHYS_COL_W'(spares[m].column[1]);
+    entry.spares.col1_en = spares[m].column_en[1];
+    entries.push_back(entry);
   end
-  words[0] = {16'hF05E, 8'h01, 8'(count)};
-  words.push_back(model_crc32(words));
-  fuse.clear_image('1);
-  foreach (words[i]) fuse.image[i] = words[i];
+  fuse_image(FUSE_VERSION, entries, words);
+  fuse_write_image(words, '1);
   model_command(command_word(CMD_FUSE_LOAD), "FUSE_LOAD");
   model_command(32'(CMD_REPAIR_APPLY), "REPAIR_APPLY fuse");
 

@@ -163,19 +163,13 @@ endfunction
 
 // Empty fuse image: header with no entries and its CRC
 function automatic void poweron_empty_image(ref logic [31:0] words[$]);
-  words.delete();
-  words.push_back({FUSE_MAGIC, FUSE_VERSION, 8'd0});
-  words.push_back(tb_model_pkg::fuse_crc(words, 1));
+  image_entry_t none[$];
+  fuse_image(FUSE_VERSION, none, words);
 endfunction
-
-task automatic poweron_program_fuse(input logic [31:0] words[$]);
-  fuse.clear_image(32'h0);
-  foreach (words[index]) fuse.image[index] = words[index];
-endtask
 
 // Predict the sequence, then power on with autostart and the stream enabled
 task automatic poweron_start(input logic [31:0] image[$], input string tag);
-  poweron_program_fuse(image);
+  fuse_write_image(image);
   tb_fault_pkg::monitor_clear_all();
   model_ref.predict_power_on(image);
   poweron_note_prediction(tag);

@@ -1,7 +1,6 @@
 // Fuse image, repair chain and power-on merge tests
 
 task automatic test_fuse_load();
-  logic [31:0] words[$];
   repair_t repair;
   int unsigned reads;
   longint unsigned start;
@@ -17,8 +16,7 @@ task automatic test_fuse_load();
   repair.col0 = PHYS_COL_W'(columns - 1);
 
   // A good image is read up to its CRC and no further
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
+  fuse_program('{memory}, '{repair});
   fuse.image[4] = 32'hDEAD_BEEF;
   reads = fuse.read_count;
   expect_fuse_load(ST_OK, "good image");
@@ -34,26 +32,22 @@ task automatic test_fuse_load();
   expect_fuse_load(ST_FUSE_HEADER, "wrong version");
   fuse_write_words('{{FUSE_MAGIC, FUSE_VERSION, 8'(NUM_MEM + 1)}});
   expect_fuse_load(ST_FUSE_HEADER, "too many entries");
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(NUM_MEM, repair)};
   if (NUM_MEM < 64) begin
-    fuse_write_words(words);
+    fuse_program('{NUM_MEM}, '{repair});
     expect_fuse_load(ST_FUSE_RANGE, "memory number past NUM_MEM");
   end
   repair.row1 = ADDR_W'(rows);
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
+  fuse_program('{memory}, '{repair});
   expect_fuse_load(ST_FUSE_RANGE, "row past the row count");
   repair.row1_en = 1'b0;
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
+  fuse_program('{memory}, '{repair});
   expect_fuse_load(ST_OK, "disabled row past the row count");
   repair.col0 = PHYS_COL_W'(columns);
-  words = '{{FUSE_MAGIC, FUSE_VERSION, 8'd1}, fuse_entry_a(repair), fuse_entry_b(memory, repair)};
-  fuse_write_words(words);
+  fuse_program('{memory}, '{repair});
   expect_fuse_load(ST_FUSE_RANGE, "column past width x mux");
 
   // A slow acknowledge is waited for, a missing one times out
-  fuse_write_words('{{FUSE_MAGIC, FUSE_VERSION, 8'd0}});
+  fuse_program('{}, '{});
   fuse.ack_latency = 200;
   expect_fuse_load(ST_OK, "acknowledge after 200 cycles");
   fuse.never_ack = 1'b1;
@@ -374,15 +368,6 @@ typedef enum int {
   BAD_IMAGE_HEADER
 } bad_image_e;
 
-// One image entry: memory, spares and defective flags
-typedef struct {
-  int memory;
-  repair_t spares;
-  logic [3:0] flags;
-} image_entry_t;
-
-localparam logic [7:0] CRC_MERGE_VERSION_2 = 8'h02;
-
 function automatic int crc_merge_rows(input int memory);
   return int'(MEM_TABLE[memory].depth >> MEM_TABLE[memory].mux_log2);
 endfunction
@@ -430,22 +415,6 @@ function automatic image_entry_t crc_merge_entry(input int memory, input int row
   return entry;
 endfunction
 
-// Image words of version 1 or 2 with a good CRC
-function automatic void crc_merge_image(input logic [7:0] version, input image_entry_t entries[$],
-                                        ref logic [31:0] words[$]);
-  logic [31:0] crc;
-  words.delete();
-  words.push_back({FUSE_MAGIC, version, 8'(entries.size())});
-  foreach (entries[j]) begin
-    words.push_back(fuse_entry_a(entries[j].spares));
-    words.push_back(fuse_entry_b(entries[j].memory, entries[j].spares));
-    if (version == CRC_MERGE_VERSION_2) words.push_back(32'(entries[j].flags));
-  end
-  crc = 32'hFFFF_FFFF;
-  foreach (words[i]) crc = crc32_word(crc, words[i]);
-  words.push_back(~crc);
-endfunction
-
 function automatic bit crc_merge_same(input logic [31:0] first[$], input logic [31:0] second[$]);
   if (first.size() != second.size()) return 1'b0;
   foreach (first[i]) if (first[i] != second[i]) return 1'b0;
@@ -465,8 +434,7 @@ task automatic crc_merge_load(input logic [31:0] words[$], input string what, ou
   completion_t entry;
   int unsigned reads;
   int expected_reads;
-  fuse.clear_image(32'h0);
-  foreach (words[i]) fuse.image[i] = words[i];
+  fuse_write_image(words);
   status = model_ref.load_fuse(words);
   expected_reads = status == tb_model_pkg::STATUS_FUSE_HEADER ? 1 : words.size();
   reads = fuse.read_count;
@@ -602,7 +570,7 @@ task automatic crc_merge_check_image(input string what, output logic [31:0] word
   check(length == 3 * memories.size() + 2, $sformatf(
         "%s: merged image of %0d words, expected %0d", what, length, 3 * memories.size() + 2));
   if (length != 3 * memories.size() + 2) return;
-  check(words[0] == {FUSE_MAGIC, CRC_MERGE_VERSION_2, 8'(memories.size())}, $sformatf(
+  check(words[0] == {FUSE_MAGIC, FUSE_VERSION_2, 8'(memories.size())}, $sformatf(
         "%s: image header 0x%08h", what, words[0]));
 
   // Compare each entry, leaving out the addresses of disabled spares
@@ -638,8 +606,8 @@ task automatic crc_merge_check_image(input string what, output logic [31:0] word
 
   // Check the CRC
   for (int index = 0; index < length - 1; index++) body.push_back(words[index]);
-  check(words[length-1] == model_crc32(body), $sformatf(
-        "%s: image CRC 0x%08h, expected 0x%08h", what, words[length-1], model_crc32(body)));
+  check(words[length-1] == fuse_image_crc(body), $sformatf(
+        "%s: image CRC 0x%08h, expected 0x%08h", what, words[length-1], fuse_image_crc(body)));
 endtask
 
 task automatic crc_merge_pass(input bad_image_e kind);
@@ -734,7 +702,7 @@ task automatic crc_merge_pass(input bad_image_e kind);
   entries.delete();
   entries.push_back(crc_merge_entry(memory, -1, active_column, 4'h0));
   entries.push_back(crc_merge_entry(applied_memory, applied_row, -1, 4'h0));
-  crc_merge_image(FUSE_VERSION, entries, words);
+  fuse_image(FUSE_VERSION, entries, words);
   crc_merge_load(words, {tag, ", applied image"}, status);
   crc_merge_apply(1'b0, {tag, ", fuse apply of the good image"});
   crc_merge_check_words({tag, ", after the good image"}, 1'b0);
@@ -755,7 +723,7 @@ task automatic crc_merge_pass(input bad_image_e kind);
                     ),
                     4'h0
                     ));
-  crc_merge_image(FUSE_VERSION, entries, words);
+  fuse_image(FUSE_VERSION, entries, words);
   crc_merge_load(words, {tag, ", unapplied image"}, status);
   check(status == tb_model_pkg::STATUS_OK, $sformatf("%s: the model rejects the good image", tag));
 
@@ -763,7 +731,7 @@ task automatic crc_merge_pass(input bad_image_e kind);
   if (kind == BAD_IMAGE_CRC) begin
     entries.delete();
     entries.push_back(crc_merge_entry(bad_memory, crc_merge_rows(bad_memory), -1, 4'h0));
-    crc_merge_image(FUSE_VERSION, entries, words);
+    fuse_image(FUSE_VERSION, entries, words);
     words[words.size()-1] ^= 32'h0000_0001;
     crc_merge_load(words, {tag, ", range and CRC error"}, status);
     check(status == tb_model_pkg::STATUS_FUSE_CRC, $sformatf(
@@ -793,7 +761,7 @@ task automatic crc_merge_pass(input bad_image_e kind);
                     ),
                     4'b1010
                     ));
-  crc_merge_image(CRC_MERGE_VERSION_2, entries, words);
+  fuse_image(FUSE_VERSION_2, entries, words);
 
   // Spoil its CRC or its header
   if (kind == BAD_IMAGE_CRC) begin

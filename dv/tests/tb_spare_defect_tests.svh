@@ -2,8 +2,6 @@
 
 localparam logic [APB_ADDR_W-1:0] GAP_REG_SPARE_DEFECT = 12'h0DC;
 
-localparam logic [7:0] GAP_FUSE_VERSION_2 = 8'h02;
-
 // Parallel memory with at least 12 rows and at most 1,024 words
 function automatic int gap_defect_memory();
   for (int index = 0; index < NUM_MEM; index++) begin
@@ -22,6 +20,13 @@ function automatic void gap_stuck_spare_column(input int memory, input int spare
   fault.region = tb_fault_pkg::REGION_SPARE_COL0 + spare;
   tb_fault_pkg::fault_add(fault);
 endfunction
+
+// Version 2 image of one entry with its defective flags
+task automatic gap_write_flags(input int memory, input repair_t repair, input logic [3:0] flags);
+  logic [31:0] words[$];
+  fuse_image(FUSE_VERSION_2, '{'{memory, repair, flags}}, words);
+  fuse_write_image(words);
+endtask
 
 // SPARE_DEFECT against the model's flags
 task automatic gap_expect_defects(input int memory, input logic [3:0] expected, input string what);
@@ -68,7 +73,7 @@ task automatic gap_check_image(input int memory, input repair_t active, input st
   end
   check(length == 5, $sformatf("%s: merged image of %0d words, expected 5", what, length));
   if (length != 5) return;
-  check(words[0] == {FUSE_MAGIC, GAP_FUSE_VERSION_2, 8'd1}, $sformatf(
+  check(words[0] == {FUSE_MAGIC, FUSE_VERSION_2, 8'd1}, $sformatf(
         "%s: image header 0x%08h", what, words[0]));
 
   // Addresses of disabled spares are free
@@ -93,9 +98,8 @@ task automatic gap_check_image(input int memory, input repair_t active, input st
             memory
         )
         ));
-  crc = 32'hFFFF_FFFF;
-  for (int index = 0; index < 4; index++) crc = crc32_word(crc, words[index]);
-  check(words[4] == ~crc, $sformatf("%s: image CRC 0x%08h, expected 0x%08h", what, words[4], ~crc));
+  crc = fuse_image_crc(words[0:3]);
+  check(words[4] == crc, $sformatf("%s: image CRC 0x%08h, expected 0x%08h", what, words[4], crc));
 endtask
 
 // Memory with a bad main column on a fuse spare column whose own cell at one row is stuck.
@@ -361,20 +365,20 @@ task automatic test_defect_fuse_image();
   if (memory < 0) return;
   other = (memory + 1) % NUM_MEM;
   model_setup();
-  header = {FUSE_MAGIC, GAP_FUSE_VERSION_2, 8'd1};
+  header = {FUSE_MAGIC, FUSE_VERSION_2, 8'd1};
   repair = '0;
   repair.row0_en = 1'b1;
   repair.row0 = ADDR_W'(2);
 
   // Flags of spare column 0
-  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'h4});
+  gap_write_flags(memory, repair, 4'h4);
   expect_fuse_load(ST_OK, "version 2 image flagging spare column 0");
   model_ref.load_defects(memory, 4'b0100);
   gap_expect_defects(memory, 4'b0100, "after the first version 2 image");
   gap_expect_defects(other, 4'b0000, "other memory after the first version 2 image");
 
   // A later image adds its flags to those set
-  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'h2});
+  gap_write_flags(memory, repair, 4'h2);
   expect_fuse_load(ST_OK, "version 2 image flagging spare row 1");
   model_ref.load_defects(memory, 4'b0010);
   gap_expect_defects(memory, 4'b0110, "after the second version 2 image");
@@ -382,14 +386,14 @@ task automatic test_defect_fuse_image();
   // An entry that enables a spare it flags is out of range and adds nothing
   repair.col1_en = 1'b1;
   repair.col1 = PHYS_COL_W'(3);
-  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'h8});
+  gap_write_flags(memory, repair, 4'h8);
   expect_fuse_load(ST_FUSE_RANGE, "version 2 image enabling a flagged spare");
   gap_expect_defects(memory, 4'b0110, "after a range error");
   repair.col1_en = 1'b0;
   repair.col1 = '0;
 
   // A CRC error adds nothing
-  fuse_write_words('{header, fuse_entry_a(repair), fuse_entry_b(memory, repair), 32'h1});
+  gap_write_flags(memory, repair, 4'h1);
   fuse.image[3] ^= 32'h0000_0010;
   expect_fuse_load(ST_FUSE_CRC, "version 2 image with a CRC error");
   gap_expect_defects(memory, 4'b0110, "after a CRC error");
