@@ -613,17 +613,57 @@ flight when a run is aborted are still compared and logged. An abort with nothin
 or running does nothing. Abort is never queued and is not subject to the validation
 checks. Like every write, the ``ABORT`` write needs ``pprot[0] = 1`` and all strobes.
 
-An abort acts on the commands that are queued or running when it is performed. A command
-accepted after it is not flushed, even when the stopped command has not posted yet, and it
-runs once that command has ended. An abort performed before the cycle in which a command
-ends makes the command post ``ABORTED``, also when it comes too late to stop anything (for
-example after the last group of a run has ended while the analysis finishes). The results
-are then those of a completed command, and the verdicts show which memories were stopped.
+An abort acts on the commands that are queued or running in the cycle in which it is
+performed. An APB access is performed in the cycle before the one in which its ``pready`` is
+high. A command ends in the cycle in which it posts its completion record. From the next
+cycle ``STATUS[5]`` and ``IRQ_STATUS[0]`` read 1, and with ``IRQ_ENABLE[0]`` set, ``irq``
+rises one cycle later still. A queued command leaves the queue in the cycle after the
+command before it has posted its record, or in the cycle after its own ``CMD`` write is
+performed when nothing is queued or running, and it starts in the following cycle. For an
+``ABORT`` write performed in cycle A, each command has this outcome:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command in cycle A
+     - Status
+     - Results
+   * - Has posted its record before cycle A
+     - Its own
+     - Its own
+   * - Ends in cycle A
+     - Its own. The commands queued behind it are flushed
+     - Its own
+   * - Running, and ends after cycle A
+     - ``ABORTED``
+     - Those it has reached when the stop takes effect (see below)
+   * - Queued, or leaving the queue in cycle A
+     - ``ABORTED``, posted without running
+     - None
+
+So a command whose record is posted in cycle P posts ``ABORTED`` when the ``pready`` of the
+``ABORT`` write is high in cycle P or earlier, and its own status when that ``pready`` is
+high in cycle P + 1 or later. Because ``irq`` rises in cycle P + 2, the last ``ABORT`` that
+still gives ``ABORTED`` has its ``pready`` high two cycles before ``irq`` rises. A command
+accepted after the abort is not flushed, even when the stopped command has not posted yet,
+and it runs once that command has ended.
+
+A stop can come after a command has done all its work, for example while the analysis of a
+run finishes after its last group has ended. The command then posts ``ABORTED`` with the
+results of a completed command. Otherwise a stopped command leaves these results:
+
+* ``RUN``: every read that reached an SRAM is compared and logged as in a complete run, and
+  the verdicts follow the rule in Verdicts after a stop.
+* ``FUSE_LOAD``: the image is discarded (see eFuse image and repair).
+* ``REPAIR_APPLY``: the repairs active before the apply, or the new words without the
+  read-back check, depending on whether the stop comes before or after their activation
+  (see eFuse image and repair).
 
 A run whose cycle count since it started reaches ``WATCHDOG`` is stopped in the same way
-as an abort and posts ``TIMEOUT``. Unlike an abort, a timeout does not flush the queue, and
-the commands behind the run still run. ``FUSE_LOAD`` waits at most 256 cycles for each
-acknowledge. ``REPAIR_APPLY`` takes a fixed number of cycles set by the chain length.
+as an abort and posts ``TIMEOUT``, unless it posts its own record in that cycle. Unlike an
+abort, a timeout does not flush the queue, and the commands behind the run still run.
+``FUSE_LOAD`` waits at most 256 cycles for each acknowledge. ``REPAIR_APPLY`` takes a fixed
+number of cycles set by the chain length.
 
 The first stop of a run decides its status. When the watchdog and an abort or a TAP reset
 stop a run in the same cycle, the run posts ``TIMEOUT``, and an abort still flushes the
@@ -936,6 +976,20 @@ memory with at least one suspect read in a run gets the verdict repairable uncon
 instead of repairable, because the analysis has not seen every failing cell (see Redundancy
 analysis and verdicts).
 
+A located read is exact when the cell that it observes holds a content written straight from
+serial-in, which has passed through no other cell. Two kinds of read are exact:
+
+* a read after the write of its position, which observes the entry bit,
+* any other read at position 0 of a locating pass, both reads of a double read included,
+  which observes the exit bit. That bit is the entry bit of the last write element, written
+  from serial-in at that element's last position.
+
+A retest read is exact when the read it repeats is. Every other located read takes its bit
+from the pass rule, which the limits below can put on the wrong bit. Exact reads therefore
+name bit 0 or bit W-1 only. The redundancy analysis takes a serial failure as evidence
+against an active spare column only when its read is exact (see Defective spares on serial
+memories).
+
 The built-in programs alternate the shift direction on serial groups: element e shifts left
 when e is even and right when e is odd. Every element of March C- and of DiagRSMarch E1 to E5
 that reads before writing then follows a write element of the opposite direction with the
@@ -1128,11 +1182,12 @@ further failing cells per memory, and allocates the remaining spares when the me
 group ends by trying every assignment. When several assignments cover the stored cells
 (for example a spare row or a spare column for a single cell), which one is taken is free.
 A failure on a line served by an active spare marks that spare defective, and the line is
-moved to another free spare of the same kind or the memory is unrepairable. When the
-failing cell lies on both an active spare row and an active spare column, the spare row is
-taken as defective. A read with three or more failing bits takes a spare row and never
-marks an active spare column defective. More than eight uncovered failing cells make the
-memory unrepairable.
+moved to another free spare of the same kind or the memory is unrepairable. On a serial
+memory a spare column is marked only on exact evidence (see Defective spares on serial
+memories). When the failing cell lies on both an active spare row and an active spare
+column, the spare row is taken as defective. A read with three or more failing bits takes a
+spare row and never marks an active spare column defective. More than eight uncovered
+failing cells make the memory unrepairable.
 
 The must-repair rule counts only failing cells that no allocated spare covers, and it is
 applied to each failing read before that read's cells are counted against the eight-cell
@@ -1167,6 +1222,28 @@ every memory of the run as they stand:
 
 The allocation that the analysis publishes never enables a flagged spare.
 
+Defective spares on serial memories
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row of a serial failure is always right, because every content that a serial read
+observes has passed only through the cells of the word at its own address. A failure on an
+active spare row of a serial memory therefore marks that spare defective as on a parallel
+memory.
+
+The bit of a serial failure is right for certain only when its read is exact (see Fault
+location). An exact failure on an active spare column marks that spare defective as on a
+parallel memory. Any other failure on an active spare column that no active spare row
+covers may come from a defective spare or from a fault that the pass rule located at the
+wrong bit, and the block cannot tell which. Such a failure marks no spare and allocates
+nothing. It counts as covered by that spare column, which stays in the allocation, and it
+gives the memory the verdict repairable unconfirmed (6) unless the memory is unrepairable.
+It therefore never sets a defective flag, in ``SPARE_DEFECT`` or in a merged image.
+
+Because exact reads name only bit 0 and bit W-1, a run can flag a spare column of a serial
+memory only when it replaces a physical column of one of those two bits. A defective spare
+column on any other bit leaves the memory repairable unconfirmed, with its failures in the
+log, and is not flagged.
+
 .. list-table::
    :header-rows: 1
 
@@ -1189,19 +1266,38 @@ The allocation that the analysis publishes never enables a flagged spare.
      - Failures found that the spares cannot cover
    * - 4
      - incomplete
-     - The memory's group was stopped or never started because of an abort or timeout
+     - An abort or the watchdog stopped the run before the memory had made all its reads
+       (see Verdicts after a stop)
    * - 5
      - fail
      - Failures found, and rl_bira is not built
    * - 6
      - repairable unconfirmed
      - Serial memories only. The allocation covers every located failure, but the memory
-       also had suspect reads, which the analysis does not see (see Fault location). The
-       power-on sequence runs such memories again (see Power-on sequence)
+       also had suspect reads, which the analysis does not see (see Fault location), or a
+       failure on an active spare column whose read was not exact (see Defective spares on
+       serial memories). The power-on sequence runs such memories again (see Power-on
+       sequence)
 
 The verdict of a memory is replaced by each run that includes it. While the analysis of a
 failing memory is still running, its verdict reads fail (5), and it changes to repairable,
 repairable unconfirmed or unrepairable before the run ends.
+
+Verdicts after a stop
+~~~~~~~~~~~~~~~~~~~~~
+
+When an abort or the watchdog stops a run, each memory of the run is judged by the reads
+that reached it at its SRAM port. A memory that has made every read that the complete run
+would make on it, retest reads included, gets the verdict that the complete run would give
+it, and its analysis finishes as in a complete run. This holds whether or not its group
+had ended, so it also holds for a memory whose last read was made while deeper memories of
+its group, retests of other memories or a pause still ran. Every other memory reads
+incomplete (4), and its analysis does not finish. A memory whose group never started has
+made no read.
+
+A program without reads makes no read on any memory, so after a stop every memory of the
+run reads pass. The analysis of a memory whose group never started does not finish in that
+case either.
 
 eFuse image and repair
 ----------------------
@@ -1346,18 +1442,20 @@ round is decided when the step before it has posted its record:
 * When no memory has verdict 6, both steps of the round are left out. Neither runs, and
   each posts ``SKIPPED``. A round after a left-out round is left out too.
 
-A confirmation run replaces the verdicts of the memories of its groups as any run does.
-Its analysis starts from the spares now active in the collars, as in any later run, so a
-failure on an active spare marks that spare defective and moves its line to a free spare.
-The one difference is the verdict of a memory that passes. It reads repairable (2) when
-its verdict before the run was repairable or repairable unconfirmed, unrepairable (3) when
-it was unrepairable, because the cells that made it unrepairable need not fail again, and
-pass (1) when it was pass.
+A confirmation run replaces the verdicts of the memories of its groups as any run does. Its
+analysis starts from the spares now active in the collars, as in any later run, so a failure
+on an active spare is handled by the rules of Defective spares, those of Defective spares on
+serial memories included. The one difference is the verdict of a memory that passes. It
+reads repairable (2) when its verdict before the run was repairable or repairable
+unconfirmed, unrepairable (3) when it was unrepairable, because the cells that made it
+unrepairable need not fail again, and pass (1) when it was pass.
 
-Note that the rounds act on the analysis as it is. A fault that the serial rule locates at
-a good bit (see Fault location) fails again in the round that follows, on the line of the
-spare that the analysis put on that good bit, so that spare is flagged defective and its
-line moves to another spare. The flags go into the merged image. When several covers fit
+Note that the rounds act on the analysis as it is. When the serial rule locates a fault at
+a good bit (see Fault location) and the analysis puts a spare column on that bit, the fault
+fails again in the round that follows, on the line of that spare. Its reads are not exact,
+so the spare is not flagged and stays in the allocation, and the memory reads repairable
+unconfirmed (6) again. Such a memory is run in both rounds and still reads repairable
+unconfirmed at ``done``, with no defective flag in the merged image. When several covers fit
 the located cells (see Redundancy analysis and verdicts), the cover taken decides whether
 round 1 already passes, so the number of rounds that run, their records and the spares at
 ``done`` can differ for the same faults.
@@ -1371,8 +1469,9 @@ At ``done``, the first of these rules that matches gives the verdict of a memory
      - Verdict at ``done``
    * - Lane disabled, or step 2 rejected or flushed by an abort before it started
      - Not tested (0)
-   * - Its group was stopped, or left pending, by an abort or the watchdog in the last run
-       of the sequence that started and included that group
+   * - An abort or the watchdog stopped the last run of the sequence that started and
+       included its group before the memory had made all its reads (see Verdicts after a
+       stop)
      - Incomplete (4)
    * - Any other
      - The verdict of the last run of the sequence that ran its group (step 2, round 1 or
@@ -1584,14 +1683,24 @@ exercises the case, where there is one.
      - All post ``ABORTED`` in sequence order
      - Commands
      - ``abort_run``, ``completion_fifo_full``
-   * - ``ABORT`` in the cycle a command ends
+   * - ``ABORT`` performed in the cycle a command posts its record, or later
      - The command posts its own status, and the queue is flushed
      - Commands
      - ``abort_race``, ``meet_abort_end``
-   * - ``ABORT`` too late to stop a command, before the cycle it ends
+   * - ``ABORT`` performed before the cycle a command posts its record, too late to stop
+       its work
      - ``ABORTED``, with the results of a completed command
      - Commands
      - ``abort_race``
+   * - ``ABORT`` performed in the cycle a queued command leaves the queue
+     - The command posts ``ABORTED`` without running
+     - Commands
+     - ``meet_abort_end``
+   * - ``ABORT`` or the watchdog after a memory has made all its reads, before its group
+       ends
+     - The memory gets the verdict of the complete run
+     - Redundancy analysis and verdicts
+     - ``lane_stop_retest``
    * - A command accepted after an ``ABORT`` before the stopped command has posted
      - Not flushed, runs next
      - Commands
