@@ -177,13 +177,15 @@ package tb_model_pkg;
     return ~crc;
   endfunction
 
-  // One serial read: its kind, its target, the two shift ends and the pass kind
+  // One serial read: its kind, its target, the two shift ends, the pass kind, and whether it
+  // observes a cell written straight from serial-in
   typedef struct {
     int mode;
     int target;
     int entry;
     int exit;
     bit locating;
+    bit exact;
   } serial_read_t;
 
   typedef struct {
@@ -497,11 +499,13 @@ package tb_model_pkg;
   // Spare analysis with defective flags, flag order row 0, row 1, column 0, column 1. A
   // flagged active spare gives up its line at the start of the run, and a failure on the line
   // of a good active spare flags it and moves its line. cell_read groups the cells of one
-  // read, because a read with three or more failing bits never flags a spare column.
+  // read, because a read with three or more failing bits never flags a spare column. A cell
+  // that is not exact (a serial read located by the pass rule) on a good active spare column
+  // flags nothing and stays covered by that spare, and ambiguous then reports it.
   function automatic bit analyse_spares(
-      int cell_row[$], int cell_column[$], longint unsigned cell_read[$], bit row_en[2],
-      int spare_row[2], bit column_en[2], int spare_column[2], bit flag_in[4],
-      output bit flag_out[4], output spare_word_t allocation);
+      int cell_row[$], int cell_column[$], longint unsigned cell_read[$], bit cell_exact[$],
+      bit row_en[2], int spare_row[2], bit column_en[2], int spare_column[2], bit flag_in[4],
+      output bit flag_out[4], output spare_word_t allocation, output bit ambiguous);
     int moved_rows[$];
     int moved_columns[$];
     int left_row[$];
@@ -514,6 +518,7 @@ package tb_model_pkg;
 
     flag_out   = flag_in;
     allocation = empty_spares();
+    ambiguous  = 1'b0;
 
     // Lines of flagged active spares that no good active spare serves
     for (int s = 0; s < 2; s++) begin
@@ -560,9 +565,13 @@ package tb_model_pkg;
       if (!covered && holds(moved_rows, cell_row[i])) covered = 1'b1;
       for (int s = 0; s < 2 && !covered && !wide_read; s++) begin
         if (column_en[s] && !flag_in[2+s] && spare_column[s] == cell_column[i]) begin
-          flag_out[2+s] = 1'b1;
-          if (!holds(moved_columns, cell_column[i])) moved_columns.push_back(cell_column[i]);
           covered = 1'b1;
+          if (i < cell_exact.size() && !cell_exact[i]) begin
+            ambiguous = 1'b1;
+          end else begin
+            flag_out[2+s] = 1'b1;
+            if (!holds(moved_columns, cell_column[i])) moved_columns.push_back(cell_column[i]);
+          end
         end
       end
       if (!covered && holds(moved_columns, cell_column[i])) covered = 1'b1;
@@ -694,6 +703,16 @@ package tb_model_pkg;
     int cell_row[MODEL_MEM_MAX][$];
     int cell_column[MODEL_MEM_MAX][$];
     longint unsigned cell_read[MODEL_MEM_MAX][$];
+    bit cell_exact[MODEL_MEM_MAX][$];
+    int cell_position[MODEL_MEM_MAX][$];
+
+    // Exactness and SRAM read position of the failing observation being recorded
+    bit current_exact;
+    int current_position;
+
+    // Flags and active spares as the last run found them, for a run that is stopped
+    bit flags_before[MODEL_MEM_MAX][4];
+    spare_word_t run_spares[MODEL_MEM_MAX];
 
     // Defective-spare flags, kept until core reset
     bit spare_defect[MODEL_MEM_MAX][4];
@@ -719,6 +738,7 @@ package tb_model_pkg;
     longint unsigned run_observations[POWER_ON_RUNS];
     int run_verdict[POWER_ON_RUNS][MODEL_MEM_MAX];
     bit run_failed[POWER_ON_RUNS][MODEL_MEM_MAX];
+    int run_sram_reads[POWER_ON_RUNS][MODEL_MEM_MAX];
     logic [3:0] run_defect[POWER_ON_RUNS][MODEL_MEM_MAX];
     spare_word_t applied[POWER_ON_APPLIES][MODEL_MEM_MAX];
 
@@ -901,9 +921,14 @@ package tb_model_pkg;
           (fields.address & ((1 << mux_log2[fields.memory]) - 1));
       cell_row[fields.memory].push_back(row);
       cell_column[fields.memory].push_back(column);
+      cell_exact[fields.memory].push_back(!serial[fields.memory] || current_exact);
+      cell_position[fields.memory].push_back(current_position);
       fields.bit_index = 0;
       fields.retest_class = 0;
-      cell_read[fields.memory].push_back(record_key(fields));
+
+      // A serial read compares one bit, so its cell never counts as a read of three bits
+      if (serial[fields.memory]) cell_read[fields.memory].push_back(longint'(current_position));
+      else cell_read[fields.memory].push_back(record_key(fields));
     endfunction
 
     // One compared read with its retests. A serial read compares the one observed bit,
@@ -914,6 +939,7 @@ package tb_model_pkg;
       word_t mismatch;
       word_t retest_fail;
       int fail_count[int];
+      int first_failing_retest[int];
       int memory;
       int serial_bit;
       memory = fields.memory;
@@ -936,6 +962,8 @@ package tb_model_pkg;
       stop_retest_base[memory].push_back(stop_retest_fail[memory].size());
       stop_fields[memory].push_back(fields);
       stop_mismatch[memory].push_back(mismatch);
+      current_exact = read.exact;
+      current_position = position;
 
       if (retest == 0) begin
         for (int b = 0; b < width[memory]; b++) begin
@@ -962,8 +990,12 @@ package tb_model_pkg;
         stop_retest_fail[memory].push_back(retest_fail);
         for (int b = 0; b < width[memory]; b++) begin
           if (retest_fail[b]) begin
-            if (fail_count.exists(b)) fail_count[b]++;
-            else fail_count[b] = 1;
+            if (fail_count.exists(b)) begin
+              fail_count[b]++;
+            end else begin
+              fail_count[b] = 1;
+              first_failing_retest[b] = sram_reads[memory] - 1;
+            end
           end
         end
       end
@@ -976,9 +1008,11 @@ package tb_model_pkg;
         fields.bit_index = serial[memory] ? serial_bit : b;
         if (mismatch[b]) begin
           fields.retest_class = (failures == retest) ? CLASS_STABLE : CLASS_INTERMITTENT;
+          current_position = position;
           expect_record(fields, 1 + failures);
         end else begin
           fields.retest_class = CLASS_RETEST_ONLY;
+          current_position = first_failing_retest[b];
           expect_record(fields, failures);
         end
       end
@@ -1092,6 +1126,7 @@ package tb_model_pkg;
             read.entry = element.shift_right ? width[memory] - 1 : 0;
             read.exit = element.shift_right ? 0 : width[memory] - 1;
             read.locating = locating;
+            read.exact = 1'b0;
             for (int j = 0; j < element.op_count; j++) begin
               int code;
               bit data;
@@ -1152,6 +1187,7 @@ package tb_model_pkg;
                   if (write_index < 0) read.mode = SERIAL_READ_NO_WRITE;
                   else if (j < write_index) read.mode = SERIAL_READ_BEFORE_WRITE;
                   else read.mode = SERIAL_READ_AFTER_WRITE;
+                  read.exact = read.mode == SERIAL_READ_AFTER_WRITE || (locating && p == 0);
                   if (serial[memory]) begin
                     expected_word = '0;
                     expected_word[0] = background_bit(element.background, element.select, address,
@@ -1314,9 +1350,13 @@ package tb_model_pkg;
         int previous_verdict;
         bit flags[4];
         bit covered;
+        bit ambiguous;
         cell_row[m].delete();
         cell_column[m].delete();
         cell_read[m].delete();
+        cell_exact[m].delete();
+        cell_position[m].delete();
+        flags_before[m] = spare_defect[m];
         memory_observations[m] = 0;
         compared_reads[m] = 0;
         order_key[m].delete();
@@ -1349,6 +1389,12 @@ package tb_model_pkg;
         end
         state = states[m];
         state.refresh_faults();
+        for (int s = 0; s < 2; s++) begin
+          run_spares[m].row_en[s] = state.spare_row_en[s];
+          run_spares[m].row[s] = state.spare_row[s];
+          run_spares[m].column_en[s] = state.spare_col_en[s];
+          run_spares[m].column[s] = state.spare_col[s];
+        end
         run_memory(m, state, retest, state.now);
         if (!has_bira) begin
           verdict[m] = failed[m] ? VERDICT_FAIL : VERDICT_PASS;
@@ -1360,13 +1406,15 @@ package tb_model_pkg;
             cell_row[m],
             cell_column[m],
             cell_read[m],
+            cell_exact[m],
             state.spare_row_en,
             state.spare_row,
             state.spare_col_en,
             state.spare_col,
             spare_defect[m],
             flags,
-            allocation[m]
+            allocation[m],
+            ambiguous
         );
         analysed[m] = 1'b1;
         located_row[m] = cell_row[m];
@@ -1381,8 +1429,9 @@ package tb_model_pkg;
           end
           continue;
         end
-        if (covered) verdict[m] = suspect_read[m] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
-        else verdict[m] = VERDICT_UNREPAIRABLE;
+        if (!covered) verdict[m] = VERDICT_UNREPAIRABLE;
+        else if (suspect_read[m] || ambiguous) verdict[m] = VERDICT_UNCONFIRMED;
+        else verdict[m] = VERDICT_REPAIRABLE;
         spare_defect[m] = flags;
       end
     endfunction
@@ -1570,6 +1619,7 @@ package tb_model_pkg;
       for (int m = 0; m < num_mem; m++) begin
         run_verdict[run][m] = verdict[m];
         run_failed[run][m]  = group_mask[lane_group[m]] && lane_enable[m] && failed[m];
+        run_sram_reads[run][m] = sram_reads[m];
         run_defect[run][m]  = defect_flags(m);
       end
     endfunction
@@ -1833,6 +1883,45 @@ package tb_model_pkg;
           if (stopped.exists(record_key(fields))) stopped[record_key(fields)] += count;
           else stopped[record_key(fields)] = count;
         end
+      end
+    endfunction
+
+    // Results of the last run when an abort or the watchdog stopped it, from the reads that
+    // each memory made at its SRAM port. A memory that made every read of the complete run
+    // keeps the results of the complete run. Any other memory reads incomplete, its analysis
+    // does not finish, and only the failures of the reads it made can flag its spares. The
+    // analysis of a memory whose group never started does not finish either.
+    function void stop_run(int reads_issued[MODEL_MEM_MAX], int started_groups = -1);
+      for (int m = 0; m < num_mem; m++) begin
+        int waiting;
+        bit memory_failed;
+        bit flags[4];
+        bit ambiguous;
+        spare_word_t unused;
+        int rows[$];
+        int columns[$];
+        longint unsigned reads[$];
+        bit exact[$];
+        if (!(lane_enable[m] && group_in_run[lane_group[m]])) continue;
+        if (!started_groups[lane_group[m]]) analysed[m] = 1'b0;
+        if (reads_issued[m] >= sram_reads[m]) continue;
+        stopped_expected(m, reads_issued[m], waiting, memory_failed);
+        verdict[m] = VERDICT_INCOMPLETE;
+        failed[m] = memory_failed;
+        analysed[m] = 1'b0;
+        spare_defect[m] = flags_before[m];
+        if (!has_bira) continue;
+        foreach (cell_row[m][i]) begin
+          if (cell_position[m][i] >= reads_issued[m]) continue;
+          rows.push_back(cell_row[m][i]);
+          columns.push_back(cell_column[m][i]);
+          reads.push_back(cell_read[m][i]);
+          exact.push_back(cell_exact[m][i]);
+        end
+        void'(analyse_spares(rows, columns, reads, exact, run_spares[m].row_en, run_spares[m].row,
+                             run_spares[m].column_en, run_spares[m].column, flags_before[m], flags,
+                             unused, ambiguous));
+        spare_defect[m] = flags;
       end
     endfunction
 
