@@ -415,39 +415,41 @@ task automatic test_abort_run();
   expect_completion(5000, 5, CMD_RUN, SRC_APB, ST_OK, "run after the aborts");
 endtask
 
-// Abort a short run at every delay around its end: exactly one record each time
+// ABORT swept from the start of a short run to past its end: one record each time, with the
+// status of the ABORT cycle rule, and the records, flags and verdicts of the reads made
 task automatic test_abort_race();
-  completion_t entry;
-  int group;
-  int unsigned ok_count = 0;
-  int unsigned aborted_count = 0;
-  group = parallel_group();
-  load_pause_program(40);
-  for (int delay = 0; delay < 120; delay++) begin
-    submit_ok(long_run_word(group));
-    wait_cycles(delay);
-    reg_write(REG_ABORT, 32'h1);
-    wait_idle(2000);
-    pop_completion(entry);
-    check(
-        entry.valid && entry.number == delay % 256 && (entry.status == ST_OK ||
-                                                            entry.status == ST_ABORTED),
-        $sformatf(
-        "delay %0d: valid %0b seq %0d %s",
-        delay,
-        entry.valid,
-        entry.number,
-        status_name(
-            entry.status
-        )
-        ));
-    if (entry.status == ST_OK) ok_count++;
-    else aborted_count++;
-    pop_completion(entry);
-    check(!entry.valid, $sformatf("delay %0d: second completion record", delay));
+  completion_t behind;
+  logic [NUM_GROUP-1:0] mask;
+  int unsigned next;
+  int outcome;
+  int counts[STOP_OUTCOMES];
+  longint unsigned posted;
+  longint unsigned span;
+  mask = group_bit(parallel_group());
+  stop_sweep_setup(parallel_group(), 40);
+  next = 0;
+
+  // Time the whole run, with an ABORT long after its end
+  stop_sweep_point(mask, 5000, 32'h0, "whole run", next, behind, outcome, posted);
+  check(outcome == STOP_OWN_STATUS, "whole run: RUN did not end with its own status");
+  span = posted - stop_command_ready;
+  note($sformatf("whole run: record %0d cycles after the CMD pready", span));
+
+  // Sweep the ABORT one cycle at a time
+  counts = '{0, 0, 0, 0};
+  for (int delay = 0; delay <= int'(span) + 8; delay++) begin
+    stop_sweep_point(mask, delay, 32'h0, $sformatf("delay %0d", delay), next, behind, outcome,
+                     posted);
+    counts[outcome]++;
   end
-  note($sformatf("%0d runs ended OK, %0d ABORTED", ok_count, aborted_count));
-  check(ok_count > 0 && aborted_count > 0, "the sweep did not reach both outcomes");
+  note($sformatf(
+       "ABORTED with no memory done %0d, some done %0d, every read made %0d, own status %0d",
+       counts[STOP_NONE_DONE],
+       counts[STOP_SOME_DONE],
+       counts[STOP_ALL_DONE],
+       counts[STOP_OWN_STATUS]
+       ));
+  foreach (counts[i]) check(counts[i] > 0, $sformatf("the sweep never reached outcome %0d", i));
 endtask
 
 task automatic test_watchdog_timeout();

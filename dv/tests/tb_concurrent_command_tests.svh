@@ -358,51 +358,78 @@ endtask
 // ---------------------------------------------------------------------------------------------
 // Abort, watchdog and TAP reset at the end of a command
 
-// ABORT swept across the end of a short run with a slow fuse load queued behind. The run posts
-// its own status or ABORTED, and the load behind it is always flushed or stopped.
+// ABORT swept across the end of a short run with a slow fuse load queued behind it, after a
+// good load. The run posts by the ABORT cycle rule. The load behind always posts ABORTED. An
+// ABORT performed by the cycle in which the load leaves the queue flushes it without a fuse
+// request and leaves the earlier image loaded, and a later one stops it and discards the image.
 task automatic test_meet_abort_end();
-  int group;
-  int unsigned next_number = 0;
-  int unsigned ok_count = 0;
-  int unsigned aborted_count = 0;
+  logic [NUM_GROUP-1:0] mask;
+  logic [31:0] value;
+  int unsigned next;
+  int unsigned requests;
+  int unsigned run_aborted = 0;
+  int unsigned load_unrun = 0;
+  int unsigned load_stopped = 0;
+  int outcome;
   int memories[$];
   repair_t repairs[$];
-  completion_t entry;
-  group = parallel_group();
-  load_pause_program(60);
+  longint unsigned posted;
+  longint unsigned span;
+  completion_t behind;
+  mask = group_bit(parallel_group());
+  stop_sweep_setup(parallel_group(), 60);
   fuse_program(memories, repairs);
-  fuse.ack_latency = 200;
-  for (int delay = 0; delay < 120; delay += 2) begin
-    submit_ok(long_run_word(group));
-    submit_ok(command_word(CMD_FUSE_LOAD));
-    wait_cycles(delay);
-    reg_write(REG_ABORT, 32'h1);
-    wait_completion(5000, entry);
-    check(
-        entry.valid && entry.number == next_number % 256 && entry.opcode == CMD_RUN &&
-              (entry.status == ST_OK || entry.status == ST_ABORTED),
-        $sformatf(
-        "delay %0d: run record seq %0d opcode %0d %s",
-        delay,
-        entry.number,
-        entry.opcode,
-        status_name(
-            entry.status
-        )
-        ));
-    if (entry.status == ST_OK) ok_count++;
-    else aborted_count++;
-    expect_completion(5000, (next_number + 1) % 256, CMD_FUSE_LOAD, SRC_APB, ST_ABORTED, $sformatf(
-                      "delay %0d: fuse load behind the run", delay));
-    pop_completion(entry);
-    check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
-    next_number += 2;
+  next = 0;
+
+  // Time the whole run, with an ABORT long after its end
+  stop_sweep_point(mask, 5000, 32'h0, "whole run", next, behind, outcome, posted);
+  check(outcome == STOP_OWN_STATUS, "whole run: RUN did not end with its own status");
+  span = posted - stop_command_ready;
+  note($sformatf("whole run: record %0d cycles after the CMD pready", span));
+
+  for (int delay = int'(span) > 80 ? int'(span) - 80 : 0; delay <= int'(span) + 10; delay++) begin
+    string tag;
+    bit unrun;
+    tag = $sformatf("delay %0d", delay);
+
+    // A good load first, then the slow one behind the run
+    fuse.ack_latency = 2;
+    expect_fuse_load(ST_OK, $sformatf("%s: load before the run", tag));
+    next++;
+    fuse.ack_latency = 200;
+    requests = stop_fuse_requests;
+    stop_sweep_point(mask, delay, command_word(CMD_FUSE_LOAD), tag, next, behind, outcome, posted);
+    check(behind.opcode == int'(CMD_FUSE_LOAD) && behind.status == int'(ST_ABORTED), $sformatf(
+          "%s: load behind the run opcode %0d %s", tag, behind.opcode, status_name(behind.status)));
+
+    // The load leaves the queue in the cycle after the RUN record and starts one cycle later
+    unrun = stop_abort_ready <= posted + 2;
+    reg_read(REG_FUSE_STATUS, value);
+    if (unrun) begin
+      check(value[0] && stop_fuse_requests == requests, $sformatf(
+            "%s: load flushed before it started, FUSE_STATUS %0b, %0d fuse requests",
+            tag,
+            value[0],
+            stop_fuse_requests - requests
+            ));
+    end else begin
+      check(!value[0], $sformatf("%s: stopped load left FUSE_STATUS %0b", tag, value[0]));
+    end
+    if (outcome != STOP_OWN_STATUS) run_aborted++;
+    else if (unrun) load_unrun++;
+    else load_stopped++;
 
     // Let the abandoned fuse request run out
     wait_cycles(500);
   end
-  note($sformatf("%0d runs ended OK, %0d ABORTED", ok_count, aborted_count));
-  check(ok_count > 0 && aborted_count > 0, "the sweep did not reach both outcomes");
+  note($sformatf(
+       "%0d runs ABORTED, %0d OK with the load flushed unstarted, %0d OK with the load stopped",
+       run_aborted,
+       load_unrun,
+       load_stopped
+       ));
+  check(run_aborted > 0 && load_unrun > 0 && load_stopped > 0,
+        "the sweep did not reach every outcome");
   fuse.ack_latency = 2;
   wait_idle(2000);
   reg_expect(REG_STATUS, 32'h0, 32'h3F, "STATUS after the sweep");

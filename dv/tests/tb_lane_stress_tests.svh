@@ -109,16 +109,6 @@ function automatic int lane_check_reads(input string tag);
   return errors;
 endfunction
 
-// Number of reads made so far at one SRAM port
-function automatic int lane_reads_seen(input int memory);
-  tb_fault_pkg::tb_sram_monitor monitor;
-  int reads;
-  monitor = tb_fault_pkg::sram_monitor[memory];
-  reads   = 0;
-  foreach (monitor.trace_write[i]) if (!monitor.trace_write[i]) reads++;
-  return reads;
-endfunction
-
 task automatic lane_setup();
   logic [31:0] value;
   model_setup();
@@ -922,68 +912,22 @@ function automatic void lane_stop_faults();
   end
 endfunction
 
-// Records of one memory against the model for a run stopped after the reads it was given
-function automatic int lane_check_stopped(input int memory, input int issued, input string tag,
-                                          output int waiting, output bit failed);
-  int unsigned seen[longint unsigned];
-  tb_fault_pkg::tb_sram_monitor monitor;
-  int errors;
-  int reads;
-  errors = 0;
-  model_ref.stopped_expected(memory, issued, waiting, failed);
-  foreach (model_records[i]) begin
-    longint unsigned key;
-    if (int'(model_records[i][5:0]) != memory) continue;
-    key = longint'(model_records[i][47:0]);
-    if (seen.exists(key)) seen[key] += 1 + int'(model_records[i][55:48]);
-    else seen[key] = 1 + int'(model_records[i][55:48]);
-  end
-  foreach (seen[key]) begin
-    int unsigned want;
-    want = model_ref.stopped.exists(key) ? model_ref.stopped[key] : 0;
-    if (seen[key] == want) continue;
-    if (errors++ < 6) begin
-      $display("[%0d] %s: memory %0d logged %0d, expected %0d after %0d reads: %s", cycle, tag,
-               memory, seen[key], want, issued, tb_model_pkg::record_text(64'(key)));
-    end
-  end
-  foreach (model_ref.stopped[key]) begin
-    if (seen.exists(key)) continue;
-    if (errors++ < 6) begin
-      $display("[%0d] %s: memory %0d never logged %0d of %s (%0d reads)", cycle, tag, memory,
-               model_ref.stopped[key], tb_model_pkg::record_text(64'(key)), issued);
-    end
-  end
-
-  // The reads it was given are the first reads of the model
-  monitor = tb_fault_pkg::sram_monitor[memory];
-  reads   = 0;
-  foreach (monitor.trace_write[i]) begin
-    if (monitor.trace_write[i]) continue;
-    if (reads >= model_ref.read_address[memory].size() ||
-        monitor.trace_address[i] != model_ref.read_address[memory][reads]) begin
-      if (errors++ < 6) begin
-        $display("[%0d] %s: memory %0d read %0d at address %0d, the model has no such read", cycle,
-                 tag, memory, reads, monitor.trace_address[i]);
-      end
-      break;
-    end
-    reads++;
-  end
-  return errors;
-endfunction
-
 // One run stopped by ABORT a few cycles after a failing read of the target memory, or by the
 // watchdog, then every memory checked against its reads
 task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retest,
                                input bit by_watchdog, input int target, input int position,
                                input int watchdog, input int delay, input string tag,
-                               output int waiting_total, output int cut_total);
+                               output int waiting_total, output int cut_total,
+                               output int finished_total);
   completion_t entry;
   logic [31:0] value;
   logic [31:0] verdicts[8];
   logic [63:0] fail_flags;
   int left;
+  int issued[tb_model_pkg::MODEL_MEM_MAX];
+  int expected_status;
+  longint unsigned posted;
+  bit every_read;
   model_clear_log();
   sink.clear();
   lane_popped.delete();
@@ -991,6 +935,7 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
   tb_fault_pkg::monitor_clear_all();
   model_ref.predict(int'(mask), tb_model_pkg::PROGRAM_UCODE, retest);
   if (by_watchdog) reg_write(REG_WATCHDOG, 32'(watchdog));
+  stop_watch_arm();
   note($sformatf(
        "%s: retest %0d, %s",
        tag,
@@ -1030,10 +975,32 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
     end
   join
   pop_completion(entry);
-  check(
-      entry.valid && (entry.status == int'(by_watchdog ? ST_TIMEOUT : ST_ABORTED) ||
-                        entry.status == int'(ST_OK)),
-      $sformatf("%s: RUN ended with %s", tag, status_name(entry.status)));
+  check(stop_irq_seen, $sformatf("%s: irq never rose for the RUN record", tag));
+  posted = stop_posted_cycle();
+  if (by_watchdog) begin
+    expected_status = stop_watchdog_status(posted, stop_command_ready, longint'(watchdog),
+                                           int'(ST_OK));
+  end else begin
+    expected_status = stop_abort_status(posted, stop_abort_ready, int'(ST_OK));
+  end
+  check(entry.valid && entry.status == expected_status, $sformatf(
+        "%s: RUN posted %s in cycle %0d (CMD pready %0d, %s), expected %s",
+        tag,
+        status_name(
+            entry.status
+        ),
+        posted,
+        stop_command_ready,
+        by_watchdog ? $sformatf(
+            "WATCHDOG %0d", watchdog
+        ) : $sformatf(
+            "ABORT pready %0d", stop_abort_ready
+        ),
+        status_name(
+            expected_status
+        )
+        ));
+  stop_watch_disarm();
   if (by_watchdog) reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);
   lane_freeze_log(left);
   reg_read(REG_DROP_COUNT, value);
@@ -1050,25 +1017,43 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
   read_verdicts(verdicts);
   waiting_total = 0;
   cut_total = 0;
+  finished_total = 0;
+  every_read = 1'b1;
+  for (int m = 0; m < tb_model_pkg::MODEL_MEM_MAX; m++) issued[m] = 0;
   for (int m = 0; m < NUM_MEM; m++) begin
-    int issued;
+    issued[m] = model_reads_seen(m);
+    if (model_ref.lane_enable[m] && mask[model_ref.lane_group[m]] &&
+        issued[m] < model_ref.sram_reads[m]) begin
+      every_read = 1'b0;
+    end
+  end
+  check(entry.status != int'(ST_OK) || every_read, $sformatf(
+        "%s: RUN ended OK before every memory made its reads", tag));
+
+  // Verdicts of the stopped run: complete for a memory that made every read
+  model_ref.stop_run(issued);
+  for (int m = 0; m < NUM_MEM; m++) begin
     int waiting;
     int errors;
     int verdict;
     bit failed;
     if (!(model_ref.lane_enable[m] && mask[model_ref.lane_group[m]])) continue;
-    issued  = lane_reads_seen(m);
-    errors  = lane_check_stopped(m, issued, tag, waiting, failed);
+    errors  = model_check_stopped(m, issued[m], tag, waiting, failed);
     verdict = int'(verdict_of(verdicts, m));
     waiting_total += waiting;
-    check(issued <= model_ref.sram_reads[m], $sformatf(
-          "%s: memory %0d made %0d reads, the model %0d", tag, m, issued, model_ref.sram_reads[m]));
+    check(issued[m] <= model_ref.sram_reads[m], $sformatf(
+          "%s: memory %0d made %0d reads, the model %0d",
+          tag,
+          m,
+          issued[m],
+          model_ref.sram_reads[m]
+          ));
     check(errors == 0, $sformatf(
           "%s: memory %0d, %0d differences after %0d of %0d reads",
           tag,
           m,
           errors,
-          issued,
+          issued[m],
           model_ref.sram_reads[m]
           ));
     check(fail_flags[m] == failed && mem_fail[m] == failed, $sformatf(
@@ -1079,31 +1064,23 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
           mem_fail[m],
           failed
           ));
-    if (issued < model_ref.sram_reads[m]) begin
-      cut_total++;
-      check(verdict == VERDICT_INCOMPLETE, $sformatf(
-            "%s: memory %0d stopped after %0d of %0d reads has verdict %0d",
-            tag,
-            m,
-            issued,
-            model_ref.sram_reads[m],
-            verdict
-            ));
-    end else begin
-      check(verdict == VERDICT_INCOMPLETE || verdict == model_ref.verdict[m], $sformatf(
-            "%s: memory %0d made every read, verdict %0d, model %0d",
-            tag,
-            m,
-            verdict,
-            model_ref.verdict[m]
-            ));
-    end
+    if (issued[m] < model_ref.sram_reads[m]) cut_total++;
+    else if (entry.status != int'(ST_OK)) finished_total++;
+    check(verdict == model_ref.verdict[m], $sformatf(
+          "%s: memory %0d made %0d of %0d reads, verdict %0d, model %0d",
+          tag,
+          m,
+          issued[m],
+          model_ref.sram_reads[m],
+          verdict,
+          model_ref.verdict[m]
+          ));
     if (waiting != 0 || errors != 0) begin
       note($sformatf(
            "%s: memory %0d stopped after %0d of %0d reads, %0d failing reads short of retests",
            tag,
            m,
-           issued,
+           issued[m],
            model_ref.sram_reads[m],
            waiting
            ));
@@ -1124,6 +1101,7 @@ task automatic test_lane_stop_retest();
   int abort_waiting;
   int watchdog_waiting;
   int cut_rounds;
+  int finished_memories;
   int target;
   longint unsigned times[$];
   lane_setup();
@@ -1155,6 +1133,7 @@ task automatic test_lane_stop_retest();
   abort_waiting = 0;
   watchdog_waiting = 0;
   cut_rounds = 0;
+  finished_memories = 0;
   for (int round = 0; round < 24; round++) begin
     string tag;
     bit by_watchdog;
@@ -1165,6 +1144,7 @@ task automatic test_lane_stop_retest();
     int delay;
     int waiting;
     int cut;
+    int finished;
     by_watchdog = round % 3 == 2;
     retest = by_watchdog || round % 3 == 0 ? 7 : $urandom_range(1, 6);
     tag = $sformatf("stop_retest round %0d", round);
@@ -1181,7 +1161,8 @@ task automatic test_lane_stop_retest();
       watchdog = int'(times[$urandom_range(times.size()-1)]) + $urandom_range(0, 50) - 4;
     end
     lane_stop_round(mask, retest, by_watchdog, memory, position, watchdog, delay, tag, waiting,
-                    cut);
+                    cut, finished);
+    finished_memories += finished;
     if (by_watchdog) watchdog_waiting += waiting;
     else abort_waiting += waiting;
     if (cut > 0) cut_rounds++;
@@ -1192,6 +1173,8 @@ task automatic test_lane_stop_retest();
        abort_waiting,
        watchdog_waiting
        ));
+  note($sformatf("stop_retest: %0d memories made every read of a stopped run", finished_memories));
+  check(finished_memories > 0, "stop_retest: no stopped run left a memory with every read made");
   check(abort_waiting > 0 && watchdog_waiting > 0, $sformatf(
         "stop_retest: %0d reads waiting for retests at an ABORT and %0d at the watchdog",
         abort_waiting,

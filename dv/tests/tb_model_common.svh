@@ -340,6 +340,262 @@ function automatic void model_trace_enable(input int memory, input bit enable);
   tb_fault_pkg::sram_monitor[memory].trace_enable = enable;
 endfunction
 
+// Stop timing over APB: the pready cycles of the last CMD and ABORT writes, and the first irq
+// rise after stop_watch_arm. With IRQ_ENABLE[0] alone set, a record posted in cycle P raises
+// irq in cycle P + 2.
+longint unsigned stop_command_ready = 0;
+longint unsigned stop_abort_ready = 0;
+longint unsigned stop_irq_rise = 0;
+bit stop_irq_seen = 1'b0;
+bit stop_irq_last = 1'b0;
+int unsigned stop_fuse_requests = 0;
+bit stop_fuse_last = 1'b0;
+
+always @(posedge clk) begin
+  if (fuse_req && !stop_fuse_last) stop_fuse_requests <= stop_fuse_requests + 1;
+  stop_fuse_last <= fuse_req;
+  if (psel && penable && pready && pwrite && paddr == REG_CMD) stop_command_ready <= cycle;
+  if (psel && penable && pready && pwrite && paddr == REG_ABORT) stop_abort_ready <= cycle;
+  if (irq && !stop_irq_last && !stop_irq_seen) begin
+    stop_irq_rise <= cycle;
+    stop_irq_seen <= 1'b1;
+  end
+  stop_irq_last <= irq;
+end
+
+// Clear the interrupt bits, enable the completion interrupt alone and wait for irq to fall
+task automatic stop_watch_arm();
+  reg_write(REG_IRQ_STATUS, 32'h7);
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+  wait_cycles(3);
+  check(!irq, "irq still high after IRQ_STATUS was cleared");
+  stop_irq_seen = 1'b0;
+endtask
+
+task automatic stop_watch_disarm();
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// Cycle in which the first record after stop_watch_arm was posted
+function automatic longint unsigned stop_posted_cycle();
+  return stop_irq_seen ? stop_irq_rise - 2 : 0;
+endfunction
+
+// Status of a command that posted in cycle posted, for an ABORT whose pready was high in cycle
+// abort_ready: ABORTED when that pready came in the posting cycle or before it
+function automatic int stop_abort_status(input longint unsigned posted,
+                                         input longint unsigned abort_ready, input int own);
+  return abort_ready <= posted ? int'(ST_ABORTED) : own;
+endfunction
+
+// Status of a run that posted in cycle posted, for a WATCHDOG of limit cycles. Written while
+// nothing was queued or running, the run starts in the cycle after the pready of its CMD
+// write, and the watchdog stops it limit cycles later unless it posts in that cycle.
+function automatic int stop_watchdog_status(input longint unsigned posted,
+                                            input longint unsigned command_ready,
+                                            input longint unsigned limit, input int own);
+  return posted > command_ready + 1 + limit ? int'(ST_TIMEOUT) : own;
+endfunction
+
+// Number of reads made so far at one SRAM port
+function automatic int model_reads_seen(input int memory);
+  tb_fault_pkg::tb_sram_monitor monitor;
+  int reads;
+  monitor = tb_fault_pkg::sram_monitor[memory];
+  reads   = 0;
+  foreach (monitor.trace_write[i]) if (!monitor.trace_write[i]) reads++;
+  return reads;
+endfunction
+
+// Records of one memory against the model for a run stopped after the reads it was given
+function automatic int model_check_stopped(input int memory, input int issued, input string tag,
+                                          output int waiting, output bit failed);
+  int unsigned seen[longint unsigned];
+  tb_fault_pkg::tb_sram_monitor monitor;
+  int errors;
+  int reads;
+  errors = 0;
+  model_ref.stopped_expected(memory, issued, waiting, failed);
+  foreach (model_records[i]) begin
+    longint unsigned key;
+    if (int'(model_records[i][5:0]) != memory) continue;
+    key = longint'(model_records[i][47:0]);
+    if (seen.exists(key)) seen[key] += 1 + int'(model_records[i][55:48]);
+    else seen[key] = 1 + int'(model_records[i][55:48]);
+  end
+  foreach (seen[key]) begin
+    int unsigned want;
+    want = model_ref.stopped.exists(key) ? model_ref.stopped[key] : 0;
+    if (seen[key] == want) continue;
+    if (errors++ < 6) begin
+      $display("[%0d] %s: memory %0d logged %0d, expected %0d after %0d reads: %s", cycle, tag,
+               memory, seen[key], want, issued, tb_model_pkg::record_text(64'(key)));
+    end
+  end
+  foreach (model_ref.stopped[key]) begin
+    if (seen.exists(key)) continue;
+    if (errors++ < 6) begin
+      $display("[%0d] %s: memory %0d never logged %0d of %s (%0d reads)", cycle, tag, memory,
+               model_ref.stopped[key], tb_model_pkg::record_text(64'(key)), issued);
+    end
+  end
+
+  // The reads it was given are the first reads of the model
+  monitor = tb_fault_pkg::sram_monitor[memory];
+  reads   = 0;
+  foreach (monitor.trace_write[i]) begin
+    if (monitor.trace_write[i]) continue;
+    if (reads >= model_ref.read_address[memory].size() ||
+        monitor.trace_address[i] != model_ref.read_address[memory][reads]) begin
+      if (errors++ < 6) begin
+        $display("[%0d] %s: memory %0d read %0d at address %0d, the model has no such read", cycle,
+                 tag, memory, reads, monitor.trace_address[i]);
+      end
+      break;
+    end
+    reads++;
+  end
+  return errors;
+endfunction
+
+// Stop sweeps on one parallel group: a write pass, a read pass and a closing pause, with one
+// stuck cell in every memory of the group. Stops then meet no memory done, the shallower
+// memories done, every read made while the pause runs, and the end of the run.
+localparam int STOP_NONE_DONE = 0;
+localparam int STOP_SOME_DONE = 1;
+localparam int STOP_ALL_DONE = 2;
+localparam int STOP_OWN_STATUS = 3;
+localparam int STOP_OUTCOMES = 4;
+
+task automatic stop_sweep_setup(input int group, input int pause_cycles);
+  model_element_t elements[$];
+  model_setup();
+  for (int m = 0; m < NUM_MEM; m++) begin
+    model_trace_enable(m, 1'b1);
+    if (model_ref.lane_group[m] != group) continue;
+    model_stuck(m, $urandom_range(model_ref.depth[m] - 1), $urandom_range(model_ref.width[m] - 1),
+                1'b1);
+  end
+  elements.push_back(model_element(0, 0, 0, 0, '{tb_model_pkg::OP_W0}));
+  elements.push_back(model_element(0, 0, 0, 0, '{tb_model_pkg::OP_R0}));
+  elements.push_back(model_element(0, 0, 0, 0, '{tb_model_pkg::OP_PAUSE}));
+  model_load_ucode(elements);
+  model_set_pause(pause_cycles);
+endtask
+
+// One point of a stop sweep: RUN, an optional command behind it, and ABORT delay cycles after
+// the last command write. The RUN record must carry the status of the ABORT cycle rule, and
+// its records, flags and verdicts must be those of the reads that each memory made. next
+// counts the sequence numbers, CLEAR_LOG included.
+task automatic stop_sweep_point(input logic [NUM_GROUP-1:0] mask, input int delay,
+                                input logic [31:0] behind, input string tag,
+                                inout int unsigned next, output completion_t behind_entry,
+                                output int outcome, output longint unsigned posted);
+  completion_t entry;
+  logic [31:0] verdicts[8];
+  logic [31:0] fail_low;
+  logic [31:0] fail_high;
+  logic [31:0] tested_low;
+  logic [31:0] tested_high;
+  int design_verdicts[tb_model_pkg::MODEL_MEM_MAX];
+  int issued[tb_model_pkg::MODEL_MEM_MAX];
+  int expected_status;
+  int run_status;
+  int memories;
+  int done_memories;
+  int errors;
+
+  // Run and stop it
+  model_clear_log();
+  next++;
+  reg_write(REG_CTRL, 32'h0);
+  tb_fault_pkg::monitor_clear_all();
+  model_ref.predict(int'(mask), tb_model_pkg::PROGRAM_UCODE, 0);
+  stop_watch_arm();
+  submit_ok(run_word(mask, PROG_UCODE, 0, 1'b0));
+  if (behind != 0) submit_ok(behind);
+  wait_cycles(delay);
+  reg_write(REG_ABORT, 32'h1);
+  wait_idle(20000);
+
+  // The RUN record by the ABORT cycle rule
+  pop_completion(entry);
+  run_status = int'(entry.status);
+  posted = stop_posted_cycle();
+  expected_status = stop_abort_status(posted, stop_abort_ready, int'(ST_OK));
+  check(stop_irq_seen, $sformatf("%s: irq never rose for the RUN record", tag));
+  check(
+      entry.valid && entry.number == next % 256 && entry.opcode == int'(CMD_RUN) &&
+            entry.status == expected_status,
+      $sformatf(
+      "%s: RUN record valid %0b seq %0d opcode %0d %s, posted in cycle %0d with ABORT pready in %0d, expected seq %0d %s",
+      tag,
+      entry.valid,
+      entry.number,
+      entry.opcode,
+      status_name(
+          entry.status
+      ),
+      posted,
+      stop_abort_ready,
+      next % 256,
+      status_name(
+          expected_status
+      )
+      ));
+  next++;
+  behind_entry.valid = 1'b0;
+  if (behind != 0) begin
+    pop_completion(behind_entry);
+    check(behind_entry.valid && behind_entry.number == next % 256, $sformatf(
+          "%s: record behind the RUN valid %0b seq %0d, expected seq %0d",
+          tag,
+          behind_entry.valid,
+          behind_entry.number,
+          next % 256
+          ));
+    next++;
+  end
+  pop_completion(entry);
+  check(!entry.valid, $sformatf("%s: extra completion record", tag));
+  stop_watch_disarm();
+
+  // Reads made, records and results against the model
+  memories = 0;
+  done_memories = 0;
+  errors = 0;
+  for (int m = 0; m < tb_model_pkg::MODEL_MEM_MAX; m++) issued[m] = 0;
+  model_records.delete();
+  model_pop_log(model_records);
+  for (int m = 0; m < NUM_MEM; m++) begin
+    int waiting;
+    bit failed;
+    if (!(model_ref.lane_enable[m] && mask[model_ref.lane_group[m]])) continue;
+    issued[m] = model_reads_seen(m);
+    errors += model_check_stopped(m, issued[m], tag, waiting, failed);
+    memories++;
+    if (issued[m] >= model_ref.sram_reads[m]) done_memories++;
+  end
+  check(errors == 0, $sformatf("%s: %0d differences in the records of the reads made", tag, errors
+        ));
+  check(expected_status != int'(ST_OK) || done_memories == memories, $sformatf(
+        "%s: RUN ended OK with %0d of %0d memories done", tag, done_memories, memories));
+  model_ref.stop_run(issued);
+  read_verdicts(verdicts);
+  for (int m = 0; m < NUM_MEM; m++) design_verdicts[m] = int'(verdict_of(verdicts, m));
+  reg_read(REG_FAIL_LO, fail_low);
+  reg_read(REG_FAIL_HI, fail_high);
+  reg_read(REG_TESTED_LO, tested_low);
+  reg_read(REG_TESTED_HI, tested_high);
+  errors = model_ref.check_results({fail_high, fail_low}, {tested_high, tested_low},
+                                   design_verdicts, tag, 1'b1);
+  check(errors == 0, $sformatf("%s: %0d differences in flags and verdicts", tag, errors));
+  if (run_status == int'(ST_OK)) outcome = STOP_OWN_STATUS;
+  else if (done_memories == memories) outcome = STOP_ALL_DONE;
+  else if (done_memories > 0) outcome = STOP_SOME_DONE;
+  else outcome = STOP_NONE_DONE;
+endtask
+
 // Faults
 function automatic void model_stuck(input int memory, input int address, input int bit_index,
                                     input bit value);
@@ -389,24 +645,32 @@ typedef struct {
   int column[2];
 } model_spares_t;
 
+// Repair word of the model's spares
+function automatic repair_t model_repair_word(input tb_model_pkg::spare_word_t spares);
+  repair_t word;
+  word = '0;
+  word.row0 = ADDR_W'(spares.row[0]);
+  word.row0_en = spares.row_en[0];
+  word.row1 = ADDR_W'(spares.row[1]);
+  word.row1_en = spares.row_en[1];
+  word.col0 = PHYS_COL_W'(spares.column[0]);
+  word.col0_en = spares.column_en[0];
+  word.col1 = PHYS_COL_W'(spares.column[1]);
+  word.col1_en = spares.column_en[1];
+  return word;
+endfunction
+
 // Load a fuse image and apply it alone
 task automatic model_apply_fuse(input model_spares_t spares[int]);
   image_entry_t entries[$];
   logic [31:0] words[$];
   foreach (spares[m]) begin
-    image_entry_t entry;
-    entry.memory = m;
-    entry.flags = 4'h0;
-    entry.spares = '0;
-    entry.spares.row0 = ADDR_W'(spares[m].row[0]);
-    entry.spares.row0_en = spares[m].row_en[0];
-    entry.spares.row1 = ADDR_W'(spares[m].row[1]);
-    entry.spares.row1_en = spares[m].row_en[1];
-    entry.spares.col0 = PHYS_COL_W'(spares[m].column[0]);
-    entry.spares.col0_en = spares[m].column_en[0];
-    entry.spares.col1 = PHYS_COL_W'(spares[m].column[1]);
-    entry.spares.col1_en = spares[m].column_en[1];
-    entries.push_back(entry);
+    tb_model_pkg::spare_word_t word;
+    word.row_en = spares[m].row_en;
+    word.row = spares[m].row;
+    word.column_en = spares[m].column_en;
+    word.column = spares[m].column;
+    entries.push_back('{m, model_repair_word(word), 4'h0});
   end
   fuse_image(FUSE_VERSION, entries, words);
   fuse_write_image(words, '1);
