@@ -30,6 +30,7 @@ longint unsigned poweron_apply_fall[$];
 longint unsigned poweron_run_first[$];
 longint unsigned poweron_run_last[$];
 logic [63:0] poweron_run_memories[$];
+int poweron_run_reads[tb_model_pkg::POWER_ON_RUNS][NUM_MEM];
 logic [63:0] poweron_records[$];
 int poweron_record_run[$];
 logic [2:0] poweron_done_verdict[NUM_MEM];
@@ -83,6 +84,11 @@ always @(posedge clk) begin
         poweron_run_last[poweron_run_last.size()-1] = cycle;
         poweron_run_memories[poweron_run_memories.size()-1] |= 64'(sram_ce);
       end
+      if (poweron_run < tb_model_pkg::POWER_ON_RUNS) begin
+        for (int m = 0; m < NUM_MEM; m++) begin
+          if (sram_ce[m] && !sram_we[m]) poweron_run_reads[poweron_run][m]++;
+        end
+      end
     end
 
     // Fuse reads
@@ -129,6 +135,9 @@ task automatic poweron_watch_clear();
   poweron_run_first.delete();
   poweron_run_last.delete();
   poweron_run_memories.delete();
+  for (int r = 0; r < tb_model_pkg::POWER_ON_RUNS; r++) begin
+    for (int m = 0; m < NUM_MEM; m++) poweron_run_reads[r][m] = 0;
+  end
   poweron_records.delete();
   poweron_record_run.delete();
   poweron_busy_seen = 1'b0;
@@ -760,7 +769,8 @@ task automatic poweron_wait_step(input int step, input string tag);
 endtask
 
 // Results after an abort stopped the sequence from a step on: steps and records up to it,
-// the rerun group incomplete when its run was stopped, the repairs of the applies before it
+// the memories of a stopped run incomplete unless they made every read, the repairs of the
+// applies before it
 task automatic poweron_check_aborted(input int first_aborted, input bit run_stopped,
                                      input string tag);
   int runs_complete;
@@ -777,9 +787,17 @@ task automatic poweron_check_aborted(input int first_aborted, input bit run_stop
       model_ref.active[m]  = model_ref.applied[applies_complete-1][m];
     end
   end
+
+  // A memory of the stopped run keeps the verdict of the complete run only when it made
+  // every read of it
   if (run_stopped) begin
     for (int m = 0; m < NUM_MEM; m++) begin
-      if (model_ref.run_mask[runs_complete][model_ref.lane_group[m]]) begin
+      if (!(model_ref.lane_enable[m] && model_ref.run_mask[runs_complete][model_ref.lane_group[m]]))
+        continue;
+      if (poweron_run_reads[runs_complete][m] >= model_ref.run_sram_reads[runs_complete][m]) begin
+        model_ref.verdict[m] = model_ref.run_verdict[runs_complete][m];
+        note($sformatf("%s: memory %0d made every read of the stopped run", tag, m));
+      end else begin
         model_ref.verdict[m] = tb_model_pkg::VERDICT_INCOMPLETE;
       end
     end
@@ -1413,9 +1431,9 @@ endtask
 // and from then on bits a + 2, a + 1 and a repeat a cycle of four states. With a two above a
 // multiple of four the element ends with bit a + 1 wrong and bit a + 2 right, so the
 // left-shift locating passes of E2 and E4 fail first at bit a + 1, a good bit, and step 2 puts
-// a spare column on it. The coupling still acts in the confirmation rounds, so each round
-// fails on that line, flags its spare and moves the line, and the memory ends unrepairable
-// with both spare columns flagged.
+// a spare column on it. The coupling still acts in the confirmation rounds and fails on that
+// line, but none of those reads is exact, so no spare is flagged, the column stays, and the
+// memory still reads repairable unconfirmed at done with no flag in the merged image.
 task automatic test_poweron_mislocated_flags();
   logic [31:0] image[$];
   int memory;
@@ -1429,7 +1447,6 @@ task automatic test_poweron_mislocated_flags();
   int good_line;
   int spare;
   tb_model_pkg::spare_word_t allocated;
-  tb_model_pkg::spare_word_t moved;
   model_setup();
   if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
   memory = poweron_serial_memory(-1);
@@ -1466,10 +1483,9 @@ task automatic test_poweron_mislocated_flags();
   poweron_empty_image(image);
   poweron_start(image, "mislocated");
 
-  // The model must put one spare column on the good bit, flag it in round 1 and the other
-  // spare column in round 2
+  // The model must put one spare column on the good bit and keep it there unflagged
   poweron_expect_model(memory, tb_model_pkg::VERDICT_UNCONFIRMED,
-                       tb_model_pkg::VERDICT_UNREPAIRABLE, 3, "mislocated");
+                       tb_model_pkg::VERDICT_UNCONFIRMED, 3, "mislocated");
   allocated = model_ref.applied[1][memory];
   spare = -1;
   for (int s = 0; s < 2; s++)
@@ -1482,32 +1498,143 @@ task automatic test_poweron_mislocated_flags();
         ),
         good_line
         ));
-  if (spare < 0) spare = 0;
-  moved = model_ref.applied[2][memory];
-  check(model_ref.run_defect[0][memory] == 4'b0000, $sformatf(
-        "mislocated: the model flags %04b in step 2, the test expects none",
-        model_ref.run_defect[0][memory]
-        ));
-  check(model_ref.run_defect[1][memory] == 4'(1 << (2 + spare)), $sformatf(
-        "mislocated: the model flags %04b after round 1, the test expects %04b",
-        model_ref.run_defect[1][memory],
-        4'(1 << (2 + spare))
-        ));
-  check(model_ref.run_defect[2][memory] == 4'b1100, $sformatf(
-        "mislocated: the model flags %04b after round 2, the test expects 1100",
-        model_ref.run_defect[2][memory]
-        ));
-  check(moved.column_en[1-spare] && moved.column[1-spare] == good_line, $sformatf(
-        "mislocated: round 1 of the model applies%s, the test expects the line on spare column %0d",
-        tb_model_pkg::spare_text(
-            moved
-        ),
-        1 - spare
-        ));
+  for (int r = 0; r < 3; r++) begin
+    check(model_ref.run_defect[r][memory] == 4'b0000, $sformatf(
+          "mislocated: the model flags %04b after run %0d, the test expects none",
+          model_ref.run_defect[r][memory],
+          r
+          ));
+    check(model_ref.run_verdict[r][memory] == tb_model_pkg::VERDICT_UNCONFIRMED, $sformatf(
+          "mislocated: the model gives verdict %0d after run %0d, the test expects %0d",
+          model_ref.run_verdict[r][memory],
+          r,
+          tb_model_pkg::VERDICT_UNCONFIRMED
+          ));
+  end
+  for (int a = 2; a < 4; a++) begin
+    check(tb_model_pkg::same_lines(model_ref.applied[a][memory], allocated), $sformatf(
+          "mislocated: apply %0d of the model gives%s, the test expects%s",
+          a,
+          tb_model_pkg::spare_text(
+              model_ref.applied[a][memory]
+          ),
+          tb_model_pkg::spare_text(
+              allocated
+          )
+          ));
+  end
 
   // The design against the model
   poweron_wait_done("mislocated");
   poweron_check_all("mislocated");
+
+  // The merged image names the memory with its column and no flag
+  gap_check_image(memory, model_repair_word(allocated), "mislocated merged image", image);
+  check(image.size() == 5 && image[3] == 32'h0, $sformatf(
+        "mislocated: merged image flag word 0x%08h, expected 0", image.size() == 5 ? image[3] : 0));
+  tb_fault_pkg::fault_clear();
+endtask
+
+// Defective spare columns on serial memories, from a fuse image: a stuck cell in the storage
+// of a spare column on bit 0 or W-1 of one memory, and on a bit between them of another memory
+// of the same group. Reads of an end bit can be exact, so step 2 flags the first spare and moves
+// its line to the other spare column, which round 1 confirms. Reads of a bit between the ends
+// never are, so that spare is not flagged and its memory reads repairable unconfirmed at done.
+task automatic test_poweron_serial_bad_spare();
+  logic [31:0] image[$];
+  image_entry_t entries[$];
+  tb_model_pkg::spare_word_t fuse_spares[2];
+  tb_model_pkg::spare_word_t moved;
+  int memories[2];
+  int bits[2];
+  int spares[2];
+  int lines[2];
+  int rows[2];
+  model_setup();
+  if (!BUILD_HAS_BIRA || !BUILD_HAS_SERIAL) return;
+
+  // An edge bit of the largest serial memory, an inner bit of another memory of its group
+  memories[0] = poweron_serial_memory(-1);
+  check(memories[0] >= 0, "no serial memory with three rows and four bits");
+  if (memories[0] < 0) return;
+  memories[1] = -1;
+  for (int m = 0; m < NUM_MEM; m++) begin
+    if (m != memories[0] && MEM_TABLE[m].serial && MEM_TABLE[m].group == MEM_TABLE[memories[0]].group
+        && MEM_TABLE[m].width >= 3) begin
+      memories[1] = m;
+    end
+  end
+  check(memories[1] >= 0, $sformatf("no second serial memory in the group of memory %0d",
+                                    memories[0]));
+  if (memories[1] < 0) return;
+  bits[0] = test_seed % 2 == 1 ? int'(MEM_TABLE[memories[0]].width) - 1 : 0;
+  bits[1] = 1 + $urandom_range(int'(MEM_TABLE[memories[1]].width) - 3);
+  foreach (memories[i]) begin
+    int column_address;
+    column_address = $urandom_range((1 << MEM_TABLE[memories[i]].mux_log2) - 1);
+    spares[i] = $urandom_range(1);
+    lines[i] = (bits[i] << MEM_TABLE[memories[i]].mux_log2) + column_address;
+    rows[i] = $urandom_range(poweron_rows(memories[i]) - 1);
+    fuse_spares[i] = tb_model_pkg::empty_spares();
+    fuse_spares[i].column_en[spares[i]] = 1'b1;
+    fuse_spares[i].column[spares[i]] = lines[i];
+    entries.push_back('{memories[i], model_repair_word(fuse_spares[i]), 4'h0});
+    gap_stuck_spare_column(memories[i], spares[i], rows[i], 1'($urandom));
+    note($sformatf(
+         "memory %0d: spare column %0d on bit %0d (physical column %0d), its cell in row %0d stuck",
+         memories[i],
+         spares[i],
+         bits[i],
+         lines[i],
+         rows[i]
+         ));
+  end
+  fuse_image(FUSE_VERSION, entries, image);
+  poweron_start(image, "serial bad spare");
+
+  // The model flags the end-bit spare only and moves its line to the other spare column
+  poweron_expect_model(memories[0], tb_model_pkg::VERDICT_UNCONFIRMED,
+                       tb_model_pkg::VERDICT_REPAIRABLE, 3, "serial bad spare, end bit");
+  poweron_expect_model(memories[1], tb_model_pkg::VERDICT_UNCONFIRMED,
+                       tb_model_pkg::VERDICT_UNCONFIRMED, 3, "serial bad spare, inner bit");
+  check(model_ref.run_defect[0][memories[0]] == 4'(1 << (2 + spares[0])), $sformatf(
+        "serial bad spare: the model flags %04b on memory %0d in step 2, the test expects %04b",
+        model_ref.run_defect[0][memories[0]],
+        memories[0],
+        4'(1 << (2 + spares[0]))
+        ));
+  moved = model_ref.applied[1][memories[0]];
+  check(moved.column_en[1-spares[0]] && moved.column[1-spares[0]] == lines[0] &&
+            !moved.column_en[spares[0]], $sformatf(
+        "serial bad spare: step 3 of the model applies%s, the test expects the line on spare column %0d",
+        tb_model_pkg::spare_text(
+            moved
+        ),
+        1 - spares[0]
+        ));
+  for (int r = 0; r < 3; r++) begin
+    check(model_ref.run_defect[r][memories[1]] == 4'b0000, $sformatf(
+          "serial bad spare: the model flags %04b on memory %0d after run %0d, the test expects none",
+          model_ref.run_defect[r][memories[1]],
+          memories[1],
+          r
+          ));
+  end
+  check(tb_model_pkg::same_lines(model_ref.applied[3][memories[1]], fuse_spares[1]), $sformatf(
+        "serial bad spare: the last apply of the model gives memory %0d%s, the test expects%s",
+        memories[1],
+        tb_model_pkg::spare_text(
+            model_ref.applied[3][memories[1]]
+        ),
+        tb_model_pkg::spare_text(
+            fuse_spares[1]
+        )
+        ));
+
+  // The design against the model, merged image included
+  poweron_wait_done("serial bad spare");
+  poweron_check_all("serial bad spare");
+  crc_merge_check_image("serial bad spare merged image", image);
   tb_fault_pkg::fault_clear();
 endtask
 
@@ -1636,6 +1763,15 @@ initial begin : run_poweron_abort_early
   if (test_name == "poweron_abort_early") begin
     dispatch_count++;
     test_poweron_abort_early();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_poweron_serial_bad_spare
+  wait (dispatch_ready);
+  if (test_name == "poweron_serial_bad_spare") begin
+    dispatch_count++;
+    test_poweron_serial_bad_spare();
     dispatch_done = 1'b1;
   end
 end
