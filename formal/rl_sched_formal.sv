@@ -114,6 +114,7 @@ module rl_sched_formal
   assign run_bus.args.program_select = PROG_UCODE;
   assign run_bus.args.retest = '0;
   assign run_bus.args.hold_on_full = 1'b0;
+  assign run_bus.no_read = 1'b0;
   assign run_bus.lane = lane;
   assign run_bus.group_cost = group_cost;
   assign run_bus.budget = budget;

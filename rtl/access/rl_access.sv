@@ -99,6 +99,7 @@ module rl_access
   logic [ELEM_W:0] program_length;
   logic program_ok;
   logic program_serial_ok;
+  logic program_reads;
   logic [NUM_GROUP-1:0] group_empty;
   logic [NUM_GROUP-1:0] group_mixed;
   logic [NUM_GROUP-1:0] group_serial;
@@ -310,8 +311,12 @@ module rl_access
       .program_length(program_length),
       .program_ok(program_ok),
       .program_serial_ok(program_serial_ok),
+      .program_reads(program_reads),
       .ucode(ucode)
   );
+
+  // Flag runs of a microcode program without reads
+  assign run.no_read = (run.args.program_select == PROG_UCODE) && !program_reads;
 
   // Command validation
   rl_cmd_check #(

@@ -26,6 +26,9 @@ module rl_ucode_store
     // No element of the program has two writes, as serial groups need
     output logic program_serial_ok,
 
+    // Some element of the program reads
+    output logic program_reads,
+
     rl_ucode_if.store ucode
 );
 
@@ -35,6 +38,7 @@ module rl_ucode_store
   logic [UCODE_DEPTH-1:0][ CONTROL_W-1:0] control;
   logic [UCODE_DEPTH-1:0]                 legal;
   logic [UCODE_DEPTH-1:0]                 serial_legal;
+  logic [UCODE_DEPTH-1:0]                 reads;
   logic [ APB_DATA_W-1:0]                 byte_mask;
 
   // Expand byte strobes
@@ -105,6 +109,24 @@ module rl_ucode_store
     return legal_bits;
   endfunction
 
+  // Check that an element reads before its list ends
+  function automatic logic element_reads(logic [APB_DATA_W-1:0] ops);
+    logic [OP_CODE_W-1:0] code;
+    logic ended;
+    logic found;
+    ended = 1'b0;
+    found = 1'b0;
+    for (int slot = 0; slot < OPS_PER_ELEM; slot++) begin
+      code = ops[OP_CODE_W*slot+:OP_CODE_W];
+      if (code == OP_NONE) begin
+        ended = 1'b1;
+      end
+      found = found || (!ended && (code == OP_R0 || code == OP_R1 || code == OP_DR0 ||
+                                   code == OP_DR1));
+    end
+    return found;
+  endfunction
+
   // Element storage and legal flags
   for (genvar element = 0; element < UCODE_DEPTH; element++) begin : g_element
     logic                  hit;
@@ -124,11 +146,13 @@ module rl_ucode_store
         control[element] <= '0;
         legal[element] <= 1'b0;
         serial_legal[element] <= 1'b1;
+        reads[element] <= 1'b0;
       end else if (hit) begin
         ops_word[element] <= next_ops;
         control[element] <= next_control;
         legal[element] <= element_legal(next_ops, next_control[UCTL_SHIFT_RIGHT_BIT-1:0]);
         serial_legal[element] <= element_serial_legal(next_ops);
+        reads[element] <= element_reads(next_ops);
       end
     end
 
@@ -157,6 +181,23 @@ module rl_ucode_store
       for (int element = 0; element < UCODE_DEPTH; element++) begin
         if ((ELEM_W + 1)'(element) < program_length && !legal[element]) begin
           program_ok <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the last element of the program that reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      program_reads   <= 1'b0;
+      ucode.last_read <= '0;
+    end else begin
+      program_reads   <= 1'b0;
+      ucode.last_read <= '0;
+      for (int element = 0; element < UCODE_DEPTH; element++) begin
+        if ((ELEM_W + 1)'(element) < program_length && reads[element]) begin
+          program_reads   <= 1'b1;
+          ucode.last_read <= ELEM_W'(element);
         end
       end
     end

@@ -141,7 +141,7 @@ module rl_bira
       for (int mem = 0; mem < NUM_MEM; mem++) begin
         if (bira.run_start && bira.run_lanes[mem]) begin
           pending[mem] <= 1'b0;
-        end else if (bira.group_end && bira.complete && bira.end_lanes[mem]) begin
+        end else if (bira.group_end && bira.end_lanes[mem]) begin
           pending[mem] <= 1'b1;
         end else if (pick_valid && (pick_memory == INDEX_W'(mem))) begin
           pending[mem] <= 1'b0;
@@ -180,9 +180,6 @@ module rl_bira
         bira.analyzed[mem]   <= 1'b0;
         bira.repairable[mem] <= 1'b0;
         bira.allocation[mem] <= bira.in_use[mem];
-      end else if (bira.group_end && !bira.complete && bira.end_lanes[mem]) begin
-        bira.analyzed[mem]   <= 1'b0;
-        bira.repairable[mem] <= 1'b0;
       end else if (done_valid && (done_memory == INDEX_W'(mem))) begin
         bira.analyzed[mem]   <= 1'b1;
         bira.repairable[mem] <= done_repairable;
@@ -199,7 +196,7 @@ module rl_bira
   end
 
   // The group end itself counts as busy so that the run cannot end in that cycle
-  assign bira.busy = (bira.group_end && bira.complete && (|bira.end_lanes)) || (|pending) ||
+  assign bira.busy = (bira.group_end && (|bira.end_lanes)) || (|pending) ||
       read_valid || pivot_busy || update_valid;
 
 endmodule

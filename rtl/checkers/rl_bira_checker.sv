@@ -18,7 +18,6 @@ module rl_bira_checker
     input logic         [NUM_MEM-1:0] run_lanes,
     input logic                       group_end,
     input logic         [NUM_MEM-1:0] end_lanes,
-    input logic                       complete,
     input logic                       busy,
     input repair_t      [NUM_MEM-1:0] allocation,
     input logic         [NUM_MEM-1:0] analyzed,
@@ -104,7 +103,7 @@ module rl_bira_checker
 
   // Busy covers a group end until its results are published
   busy_at_group_end :
-  assert property (group_end && complete && (|end_lanes) |-> busy);
+  assert property (group_end && (|end_lanes) |-> busy);
   busy_while_pending :
   assert property (pending != '0 |-> busy);
   busy_until_published :
@@ -124,7 +123,6 @@ bind rl_bira rl_bira_checker #(
     .run_lanes(bira.run_lanes),
     .group_end(bira.group_end),
     .end_lanes(bira.end_lanes),
-    .complete(bira.complete),
     .busy(bira.busy),
     .allocation(bira.allocation),
     .analyzed(bira.analyzed),

@@ -5,12 +5,12 @@ interface rl_bira_if #(
 );
   import rl_pkg::*;
 
-  // Run and group boundaries from rl_sched
+  // Run and group boundaries from rl_sched. The end lanes are the lanes of the ended group
+  // whose analysis finishes.
   logic run_start;
   logic [NUM_MEM-1:0] run_lanes;
   logic group_end;
   logic [NUM_MEM-1:0] end_lanes;
-  logic complete;
   logic busy;
 
   // Spares in use and defective-spare flags at run start, from rl_repair
@@ -25,9 +25,9 @@ interface rl_bira_if #(
   logic [NUM_MEM-1:0] analyzed;
   logic [NUM_MEM-1:0] repairable;
 
-  modport sched(output run_start, run_lanes, group_end, end_lanes, complete, input busy);
+  modport sched(output run_start, run_lanes, group_end, end_lanes, input busy);
   modport bira(
-      input run_start, run_lanes, group_end, end_lanes, complete, in_use, in_defect,
+      input run_start, run_lanes, group_end, end_lanes, in_use, in_defect,
       output busy, allocation, analyzed, repairable, defective
   );
   modport repair(output in_use, in_defect, input allocation, analyzed, repairable, defective);

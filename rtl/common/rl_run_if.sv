@@ -9,6 +9,7 @@ interface rl_run_if #(
   logic start;
   run_args_t args;
   logic abort;
+  logic no_read;
 
   // Run state
   logic busy;
@@ -21,11 +22,11 @@ interface rl_run_if #(
   logic [PAUSE_W-1:0] pause_cycles;
 
   modport access (
-      output start, args, abort, lane, group_cost, budget, pause_cycles,
+      output start, args, abort, no_read, lane, group_cost, budget, pause_cycles,
       input busy, done
   );
   modport sched(
-      input start, args, abort, lane, group_cost, budget, pause_cycles,
+      input start, args, abort, no_read, lane, group_cost, budget, pause_cycles,
       output busy, done
   );
 endinterface

@@ -8,7 +8,8 @@ interface rl_ucode_if #(
   element_t [UCODE_DEPTH-1:0] element;
   logic [UCODE_DEPTH-1:0] legal;
   logic [ELEM_W:0] length;
+  logic [ELEM_W-1:0] last_read;
 
-  modport store(output element, legal, length);
-  modport fetch(input element, legal, length);
+  modport store(output element, legal, length, last_read);
+  modport fetch(input element, legal, length, last_read);
 endinterface

@@ -34,6 +34,7 @@ module rl_sched
   prog_sel_e program_q;
   logic [RETEST_W-1:0] retest_q;
   logic hold_on_full_q;
+  logic no_read_q;
   logic [NUM_MEM-1:0] run_lanes_q;
   logic [NUM_MEM-1:0] start_lanes;
 
@@ -73,6 +74,8 @@ module rl_sched
   logic [NUM_MEM-1:0] lane_assigned;
   logic [NUM_MEM-1:0][NUM_SLOT-1:0] lane_slot_select;
   logic [NUM_MEM-1:0] lane_pending;
+  logic [NUM_MEM-1:0] lane_finished;
+  logic [NUM_MEM-1:0] lane_kept;
 
   assign start_accept = run.start && !run_busy_q;
   assign abort_event  = run.abort && run_busy_q && !aborting_q;
@@ -95,6 +98,7 @@ module rl_sched
       program_q <= PROG_UCODE;
       retest_q <= '0;
       hold_on_full_q <= 1'b0;
+      no_read_q <= 1'b0;
       run_lanes_q <= '0;
     end else begin
       run_start_q <= start_accept;
@@ -104,6 +108,7 @@ module rl_sched
         program_q <= run.args.program_select;
         retest_q <= run.args.retest;
         hold_on_full_q <= run.args.hold_on_full;
+        no_read_q <= run.no_read;
         run_lanes_q <= start_lanes;
       end else if (run_idle) begin
         run_busy_q <= 1'b0;
@@ -121,6 +126,10 @@ module rl_sched
   assign run.busy = run_busy_q;
   assign run.done = run_done_q;
 
+  // Lanes that keep their verdict through a stop have made all their reads. A program
+  // without reads makes none, so every lane keeps it.
+  assign lane_kept = lane_finished | {NUM_MEM{no_read_q}};
+
   // Tested and incomplete lanes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -132,10 +141,10 @@ module rl_sched
           lane_tested[index] <= 1'b1;
           lane_incomplete[index] <= over_budget[run.lane[index].group];
         end else if (abort_event && lane_pending[index]) begin
-          lane_incomplete[index] <= 1'b1;
+          lane_incomplete[index] <= !no_read_q;
         end else if (release_valid && (release_slot & slot_stopped) != '0 &&
                      lane_assigned[index] && (lane_slot_select[index] & release_slot) != '0) begin
-          lane_incomplete[index] <= 1'b1;
+          lane_incomplete[index] <= !lane_kept[index];
         end
       end
     end
@@ -250,25 +259,23 @@ module rl_sched
 
   assign release_valid = (release_slot != '0);
 
-  // Report the group end to the analysis
+  // Report the group end to the analysis, with the lanes whose analysis finishes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bira.group_end <= 1'b0;
       bira.end_lanes <= '0;
-      bira.complete <= 1'b0;
       end_guard_q <= '0;
     end else begin
       bira.group_end <= release_valid;
       if (release_valid) begin
-        bira.complete <= (release_slot & slot_stopped) == '0;
-        end_guard_q   <= END_GUARD[$bits(end_guard_q)-1:0];
+        end_guard_q <= END_GUARD[$bits(end_guard_q)-1:0];
       end else if (end_guard_q != '0) begin
         end_guard_q <= end_guard_q - 1'b1;
       end
       bira.end_lanes <= '0;
       for (int slot = 0; slot < NUM_SLOT; slot++) begin
         if (release_slot[slot]) begin
-          bira.end_lanes <= slot_lanes[slot];
+          bira.end_lanes <= slot_stopped[slot] ? (slot_lanes[slot] & lane_kept) : slot_lanes[slot];
         end
       end
     end
@@ -292,6 +299,7 @@ module rl_sched
         .result_valid(result.result_valid[index]),
         .result_fail(result.result_fail[index]),
         .assigned(lane_assigned[index]),
+        .finished(lane_finished[index]),
         .slot_select(lane_slot_select[index]),
         .test_mode(collar[index].test_mode),
         .req(collar[index].req)

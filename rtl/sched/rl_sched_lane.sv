@@ -26,6 +26,7 @@ module rl_sched_lane
 
     // Lane state
     output logic                       assigned,
+    output logic                       finished,
     output logic        [NUM_SLOT-1:0] slot_select,
     output logic                       test_mode,
     output collar_req_t                req
@@ -47,6 +48,7 @@ module rl_sched_lane
   localparam logic [STEP_W:0] STEP_LIMIT = (STEP_W + 1)'(DEPTH);
   localparam logic [BIT_W:0] BIT_LIMIT = (BIT_W + 1)'(WIDTH);
   localparam logic [BIT_W-1:0] TOP_BIT = BIT_W'(WIDTH - 1);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(DEPTH - 1);
   localparam int READ_DELAY = CMP_LAT;
 
   slot_op_t op;
@@ -82,6 +84,16 @@ module rl_sched_lane
   // Read tags for the retest enables
   logic [READ_DELAY-1:0] read_pending;
   logic [READ_DELAY-1:0] read_second;
+
+  // Last read of the run on this lane and the retests it may still get
+  logic last_read;
+  logic [READ_DELAY-1:0] read_last;
+  logic last_result;
+  logic reads_issued;
+  logic result_wait;
+  logic last_double;
+  logic owe_first;
+  logic owe_second;
 
   // Select the slot operation
   always_comb begin
@@ -252,6 +264,53 @@ module rl_sched_lane
       read_second  <= {read_second[READ_DELAY-2:0], op.second};
     end
   end
+
+  // Spot the last read that the run makes on this lane
+  assign last_read = active && op.final_read && !op.retest && (op.step == LAST_STEP) &&
+      (!SERIAL_LANE || op.bit_pos == TOP_BIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_last <= '0;
+    end else begin
+      read_last <= {read_last[READ_DELAY-2:0], last_read};
+    end
+  end
+
+  assign last_result = read_pending[READ_DELAY-1] && read_last[READ_DELAY-1] && result_valid;
+
+  // Count the lane finished once its last read is made and every retest it is owed has
+  // gone. A failing first read of a double read is owed retests too, and its result lands
+  // one cycle before that of the second read.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (assign_valid && assign_member)) begin
+      reads_issued <= 1'b0;
+      result_wait <= 1'b0;
+      last_double <= 1'b0;
+      owe_first <= 1'b0;
+      owe_second <= 1'b0;
+    end else begin
+      if (last_read) begin
+        reads_issued <= 1'b1;
+        result_wait  <= op.retest_on;
+        last_double  <= op.second;
+      end
+      if (last_result) begin
+        result_wait <= 1'b0;
+        owe_first   <= last_double ? retest_enable_first : result_fail;
+        owe_second  <= last_double && result_fail;
+      end
+      if (active && op.retest && op.retest_last) begin
+        if (op.second) begin
+          owe_second <= 1'b0;
+        end else begin
+          owe_first <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign finished = reads_issued && !result_wait && !owe_first && !owe_second;
 
   // Latch the retest enables, one per read of a double read
   always_ff @(posedge clk) begin

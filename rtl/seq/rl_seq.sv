@@ -34,6 +34,7 @@ module rl_seq
   typedef struct packed {
     logic [OPS_PER_ELEM-1:0][OP_CODE_W-1:0] ops;
     logic [OPS_PER_ELEM-1:0]                issue_mask;
+    logic [OPS_PER_ELEM-1:0]                read_mask;
     logic [OPS_PER_ELEM-1:0]                write_before;
     logic                                   no_write;
     logic                                   pause_only;
@@ -59,6 +60,8 @@ module rl_seq
       code = descriptor.ops[index*OP_CODE_W+:OP_CODE_W];
       listed = listed && (code != OP_NONE) && !code[OP_CODE_W-1];
       plan.issue_mask[index] = listed && !(skip_pause && code == OP_PAUSE);
+      plan.read_mask[index] = listed && (code == OP_R0 || code == OP_R1 || code == OP_DR0 ||
+                                         code == OP_DR1);
       plan.write_before[index] = written;
       if (listed && (code == OP_W0 || code == OP_W1)) begin
         written = 1'b1;
@@ -142,6 +145,7 @@ module rl_seq
   plan_t fetched_plan;
   logic [ELEM_W:0] program_length;
   logic at_program_end;
+  logic [ELEM_W-1:0] last_read_element;
 
   // Cursor
   plan_t plan;
@@ -174,6 +178,7 @@ module rl_seq
   // Position after the current operation
   logic [OPS_PER_ELEM-1:0] later_mask;
   logic op_is_last;
+  logic final_read;
   logic [OPIX_W-1:0] after_op_index;
   logic [STEP_W-1:0] after_step;
   logic after_step_is_last;
@@ -254,6 +259,10 @@ module rl_seq
 
   assign at_program_end = (next_element >= program_length);
 
+  // Element that holds the last read of the program. Every built-in program ends with a read.
+  assign last_read_element = (program_select == PROG_UCODE) ? ucode.last_read :
+      ELEM_W'(rom_length - 1'b1);
+
   // Track the direction and background of the last element that wrote. A serial read pass
   // locates a fault only when it shifts against that direction and both backgrounds are
   // uniform on the lane. The element itself does not count.
@@ -278,6 +287,10 @@ module rl_seq
   // Step to the next operation, bit position, address step or element
   assign later_mask = plan.issue_mask & ({OPS_PER_ELEM{1'b1}} << ({1'b0, op_index} + 1'b1));
   assign op_is_last = (later_mask == '0);
+
+  // Mark the last read of the program at each step and bit position
+  assign final_read = code_read && (element == last_read_element) &&
+      ((later_mask & plan.read_mask) == '0) && (!code_double || second_pending);
 
   always_comb begin
     after_op_index = lowest_index(later_mask);
@@ -352,6 +365,8 @@ module rl_seq
     access_op.no_write = plan.no_write;
     access_op.locating = locating;
     access_op.locating_muxed = locating_muxed;
+    access_op.final_read = final_read;
+    access_op.retest_on = (retest_count != '0);
     access_op.element = element;
     access_op.op_index = op_index;
     access_op.background = plan.background;
@@ -566,6 +581,8 @@ module rl_seq
     end else if (issue_retest) begin
       op_q <= retest_op;
       op_q.second <= (retests_first_left == '0);
+      op_q.retest_last <= (retests_first_left != '0) ? (retests_first_left == RETEST_W'(1)) :
+          (retests_second_left == RETEST_W'(1));
     end else if (issue_access) begin
       op_q <= access_op;
     end else begin

@@ -648,7 +648,6 @@ module tb_rl_bira;
     bira_bus.run_lanes = '0;
     bira_bus.group_end = 1'b0;
     bira_bus.end_lanes = '0;
-    bira_bus.complete = 1'b0;
   endtask
 
   // Start the analysis of a run
@@ -669,13 +668,12 @@ module tb_rl_bira;
   task automatic drive_stream();
     foreach (stream[index]) begin
       if (stream[index].group_end) begin
+        // A stopped group ends with no lane whose analysis finishes
         bira_bus.group_end = 1'b1;
-        bira_bus.end_lanes = stream[index].lanes;
-        bira_bus.complete  = stream[index].complete;
+        bira_bus.end_lanes = stream[index].complete ? stream[index].lanes : '0;
         @(negedge clk);
         bira_bus.group_end = 1'b0;
         bira_bus.end_lanes = '0;
-        bira_bus.complete  = 1'b0;
       end else begin
         if (pick(100) < gap_percent) repeat (1 + pick(3)) @(negedge clk);
         event_bus.valid = 1'b1;
