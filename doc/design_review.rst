@@ -379,7 +379,8 @@ the same text.
        A state coupling fault in one serial word, bit a at 1 holding bit a + 2 at 0, is
        located at bit a + 1 and ends with both spare columns flagged.
      - medium
-     - Kept, stated in the specification and listed as a known issue.
+     - Kept at first, stated in the specification and listed as a known issue. Fixed later
+       by the serial spare rule (see R1).
      - ``poweron_mislocated_flags``
    * - P7
      - Two stuck bits at one address can be covered by a spare row or a spare column, and
@@ -395,3 +396,50 @@ the same text.
      - low
      - The figure is an upper bound from the start of an apply to its record.
      - ``poweron_bound``, ``poweron_smoke``
+
+Review of the serial spare rule
+-------------------------------
+
+The rule that keeps ambiguous serial failures from flagging spares (Defective spares on
+serial memories in the specification) was written before its RTL and read against the
+requirements and the specification by a reviewer who had not read the RTL. The reviewer
+worked the cases below by hand, among them the case of P6, a stuck cell in a good serial
+memory, a parallel memory with a bad spare, a stop during a confirmation round and an image
+that already carries flags, and found no case in which an exact read names a wrong column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The case of P6. Each confirmation round sees the mislocated failure again on the
+       good spare column, flags it and moves on, so the memory ends unrepairable with both
+       good spare columns flagged in the merged image.
+     - high
+     - A serial failure flags an active spare column only when its read is exact (position
+       0 of a locating pass, or after the write of its position). Any other failure on an
+       active spare column flags nothing, counts as covered and makes the memory repairable
+       unconfirmed. Spare rows keep the parallel rule, because the row of a serial failure
+       is always right.
+     - not yet covered
+   * - R2
+     - A defective spare column of a serial memory on a bit other than 0 and W-1 fails only
+       in reads that are not exact, so it is never flagged. The memory reads repairable
+       unconfirmed at every power-on with the bad spare applied and the other spare column
+       unused.
+     - low
+     - None in the design. The specification states it and Known issues lists it.
+     - not yet covered
+   * - R3
+     - An image written back before this rule can carry flags on good serial spare columns.
+       eFuse bits cannot be cleared and every load sets the flags again, so such a part
+       keeps losing those spares.
+     - low
+     - None in the design, because an image does not record the evidence behind a flag. Known
+       issues lists it.
+     - not covered, no fix to test

@@ -1242,7 +1242,12 @@ It therefore never sets a defective flag, in ``SPARE_DEFECT`` or in a merged ima
 Because exact reads name only bit 0 and bit W-1, a run can flag a spare column of a serial
 memory only when it replaces a physical column of one of those two bits. A defective spare
 column on any other bit leaves the memory repairable unconfirmed, with its failures in the
-log, and is not flagged.
+log, and is not flagged. It stays in the allocation, so every later run and power-on reads the
+memory repairable unconfirmed.
+
+A flag that a fuse image carries is taken as it stands, because the image does not record
+the evidence that set it. An image written back by a block that flagged serial spare columns
+on any failure can therefore carry flags on good spares, and every load of it sets them again.
 
 .. list-table::
    :header-rows: 1
