@@ -435,60 +435,81 @@ task automatic test_meet_abort_end();
   reg_expect(REG_STATUS, 32'h0, 32'h3F, "STATUS after the sweep");
 endtask
 
-// WATCHDOG swept across the length of a run with a command queued behind. The run ends OK or
-// with TIMEOUT, TIMEOUT up to some limit and OK above it, and the command behind always runs.
+// WATCHDOG swept across the length of a run with a command queued behind. The run ends with
+// TIMEOUT when the watchdog count reaches the limit before the run posts, and OK when it posts
+// by that cycle. The command behind always runs.
 task automatic test_meet_watchdog_end();
   int group;
   int unsigned next_number = 0;
   int unsigned ok_count = 0;
   int unsigned timeout_count = 0;
-  bit ok_before = 1'b0;
+  int unsigned posted_at_limit = 0;
+  int expected_status;
+  longint unsigned posted;
   completion_t entry;
   group = parallel_group();
   load_pause_program(100);
-  for (int limit = 60; limit < 180; limit += 2) begin
+  for (int limit = 60; limit < 180; limit++) begin
     reg_write(REG_WATCHDOG, 32'(limit));
+    stop_watch_arm();
     submit_ok(long_run_word(group));
     submit_ok(command_word(CMD_CLEAR_LOG));
     wait_completion(5000, entry);
+    posted = stop_posted_cycle();
+    expected_status = stop_watchdog_status(posted, stop_first_command_ready, longint'(limit),
+                                           int'(ST_OK));
     check(
-        entry.valid && entry.number == next_number % 256 &&
-              (entry.status == ST_OK || entry.status == ST_TIMEOUT),
+        entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
         $sformatf(
-        "WATCHDOG %0d: run record seq %0d %s", limit, entry.number, status_name(entry.status)));
-    check(!(ok_before && entry.status == ST_TIMEOUT), $sformatf(
-          "WATCHDOG %0d: TIMEOUT after an OK run at a smaller limit", limit));
-    if (entry.status == ST_OK) begin
-      ok_count++;
-      ok_before = 1'b1;
-    end else begin
-      timeout_count++;
+        "WATCHDOG %0d: run record seq %0d %s, posted %0d cycles after the CMD pready, expected %s",
+        limit,
+        entry.number,
+        status_name(
+            entry.status
+        ),
+        posted - stop_first_command_ready,
+        status_name(
+            expected_status
+        )
+        ));
+    if (entry.status == ST_OK) ok_count++;
+    else timeout_count++;
+    if (posted == stop_first_command_ready + 1 + longint'(limit)) begin
+      posted_at_limit++;
+      note($sformatf("WATCHDOG %0d: the run posted in the cycle its count reached the limit",
+                     limit));
     end
     expect_completion(5000, (next_number + 1) % 256, CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf(
                       "WATCHDOG %0d: command behind the run", limit));
     pop_completion(entry);
     check(!entry.valid, $sformatf("WATCHDOG %0d: extra completion record", limit));
+    stop_watch_disarm();
     next_number += 2;
   end
   note($sformatf("%0d runs ended OK, %0d with TIMEOUT", ok_count, timeout_count));
-  check(ok_count > 0 && timeout_count > 0, "the sweep did not reach both outcomes");
+  check(ok_count > 0 && timeout_count > 0 && posted_at_limit > 0,
+        "the sweep did not reach every outcome");
   reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);
 endtask
 
-// ABORT swept across the watchdog limit with a command queued. The run ends ABORTED or
-// TIMEOUT, and a run that ends ABORTED never leaves the command behind it to run.
+// ABORT swept across the watchdog limit with a command queued. The first stop decides: the run
+// posts ABORTED when the ABORT is performed before the cycle in which the watchdog count reaches
+// the limit, and TIMEOUT from that cycle on. A slow fuse load behind it always posts ABORTED.
 task automatic test_meet_watchdog_abort();
   int group;
   int unsigned next_number = 0;
   int unsigned aborted_count = 0;
   int unsigned timeout_count = 0;
-  bit timeout_before = 1'b0;
+  int expected_status;
+  longint unsigned stop_cycle;
   completion_t entry;
   completion_t behind;
   group = parallel_group();
   load_pause_program(5000);
   reg_write(REG_WATCHDOG, 32'd300);
-  for (int delay = 270; delay < 330; delay += 2) begin
+  fuse.ack_latency = 200;
+  for (int delay = 270; delay < 330; delay++) begin
+    stop_watch_arm();
     submit_ok(long_run_word(group));
     submit_ok(command_word(CMD_FUSE_LOAD));
     wait_cycles(delay);
@@ -496,35 +517,46 @@ task automatic test_meet_watchdog_abort();
     wait_idle(5000);
     pop_completion(entry);
     pop_completion(behind);
+
+    // The watchdog stops the run in stop_cycle, the ABORT is performed the cycle before its pready
+    stop_cycle = stop_first_command_ready + 1 + 300;
+    expected_status = stop_abort_ready - 1 < stop_cycle ? int'(ST_ABORTED) : int'(ST_TIMEOUT);
     check(
-        entry.valid && entry.number == next_number % 256 &&
-              (entry.status == ST_ABORTED || entry.status == ST_TIMEOUT),
+        entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
         $sformatf(
-        "delay %0d: run record valid %0b seq %0d %s",
+        "delay %0d: run record valid %0b seq %0d %s, ABORT pready %0d cycles after the CMD pready, expected %s",
         delay,
         entry.valid,
         entry.number,
         status_name(
             entry.status
+        ),
+        stop_abort_ready - stop_first_command_ready,
+        status_name(
+            expected_status
         )
         ));
-    check(behind.valid && behind.number == (next_number + 1) % 256, $sformatf(
-          "delay %0d: no record of the command behind the run", delay));
-    if (entry.status == ST_ABORTED) begin
-      aborted_count++;
-      check(!timeout_before, $sformatf(
-            "delay %0d: ABORTED after a TIMEOUT at a smaller delay", delay));
-      check(behind.status == ST_ABORTED, $sformatf(
-            "delay %0d: aborted run, the command behind ended %s", delay, status_name(behind.status)
-            ));
-    end else begin
-      timeout_count++;
-      timeout_before = 1'b1;
-    end
+    check(behind.valid && behind.number == (next_number + 1) % 256 && behind.status == ST_ABORTED,
+          $sformatf(
+          "delay %0d: command behind the run valid %0b seq %0d %s",
+          delay,
+          behind.valid,
+          behind.number,
+          status_name(
+              behind.status
+          )
+          ));
+    if (entry.status == ST_ABORTED) aborted_count++;
+    else timeout_count++;
     pop_completion(entry);
     check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
+    stop_watch_disarm();
     next_number += 2;
+
+    // Let the abandoned fuse request run out
+    wait_cycles(500);
   end
+  fuse.ack_latency = 2;
   note($sformatf("%0d runs ABORTED, %0d TIMEOUT", aborted_count, timeout_count));
   check(aborted_count > 0 && timeout_count > 0, "the sweep did not reach both outcomes");
   reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);

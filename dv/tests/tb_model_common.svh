@@ -340,10 +340,12 @@ function automatic void model_trace_enable(input int memory, input bit enable);
   tb_fault_pkg::sram_monitor[memory].trace_enable = enable;
 endfunction
 
-// Stop timing over APB: the pready cycles of the last CMD and ABORT writes, and the first irq
-// rise after stop_watch_arm. With IRQ_ENABLE[0] alone set, a record posted in cycle P raises
-// irq in cycle P + 2.
+// Stop timing over APB: the pready cycles of the last CMD and ABORT writes, of the first CMD
+// write and the first irq rise after stop_watch_arm. With IRQ_ENABLE[0] alone set, a record
+// posted in cycle P raises irq in cycle P + 2.
 longint unsigned stop_command_ready = 0;
+longint unsigned stop_first_command_ready = 0;
+bit stop_command_seen = 1'b0;
 longint unsigned stop_abort_ready = 0;
 longint unsigned stop_irq_rise = 0;
 bit stop_irq_seen = 1'b0;
@@ -354,7 +356,11 @@ bit stop_fuse_last = 1'b0;
 always @(posedge clk) begin
   if (fuse_req && !stop_fuse_last) stop_fuse_requests <= stop_fuse_requests + 1;
   stop_fuse_last <= fuse_req;
-  if (psel && penable && pready && pwrite && paddr == REG_CMD) stop_command_ready <= cycle;
+  if (psel && penable && pready && pwrite && paddr == REG_CMD) begin
+    stop_command_ready <= cycle;
+    if (!stop_command_seen) stop_first_command_ready <= cycle;
+    stop_command_seen <= 1'b1;
+  end
   if (psel && penable && pready && pwrite && paddr == REG_ABORT) stop_abort_ready <= cycle;
   if (irq && !stop_irq_last && !stop_irq_seen) begin
     stop_irq_rise <= cycle;
@@ -370,6 +376,7 @@ task automatic stop_watch_arm();
   wait_cycles(3);
   check(!irq, "irq still high after IRQ_STATUS was cleared");
   stop_irq_seen = 1'b0;
+  stop_command_seen = 1'b0;
 endtask
 
 task automatic stop_watch_disarm();
