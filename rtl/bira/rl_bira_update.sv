@@ -9,7 +9,8 @@ module rl_bira_update
     // The memory number is decoded by the caller
     input  fail_event_t event_in,
     /* verilator lint_on UNUSEDSIGNAL */
-    output bira_state_t state_out
+    output bira_state_t state_out,
+    output logic        doubted
 );
 
   logic wide;
@@ -20,6 +21,8 @@ module rl_bira_update
   logic [SPARE_ROWS-1:0] row_bad_hit;
   logic [SPARE_ROWS-1:0] row_new_hit;
   logic [SPARE_COLS-1:0][EVENT_CELLS-1:0] col_active_hit;
+  logic [SPARE_COLS-1:0][EVENT_CELLS-1:0] col_blamed;
+  logic [EVENT_CELLS-1:0] col_doubted;
   logic [SPARE_COLS-1:0][EVENT_CELLS-1:0] col_new_hit;
   logic [STORE_CELLS-1:0] store_row_hit;
   logic [EVENT_CELLS-1:0][STORE_CELLS-1:0] store_col_hit;
@@ -85,6 +88,20 @@ module rl_bira_update
     end
   end
 
+  // Blame an active spare column only for a failure whose bit is certain. A serial failure
+  // of doubtful bit may come from a fault elsewhere in the word, so it flags nothing and
+  // counts as covered by the column.
+  always_comb begin
+    for (int part = 0; part < EVENT_CELLS; part++) begin
+      col_doubted[part] = 1'b0;
+      for (int spare = 0; spare < SPARE_COLS; spare++) begin
+        col_blamed[spare][part] = col_active_hit[spare][part] && !event_in.ambiguous;
+        col_doubted[part] = col_doubted[part] ||
+            (col_active_hit[spare][part] && event_in.ambiguous);
+      end
+    end
+  end
+
   // Count the free spares
   always_comb begin
     rows_free = '0;
@@ -128,7 +145,7 @@ module rl_bira_update
       // right, but allocate nothing more
       if (!wide) begin
         for (int spare = 0; spare < SPARE_COLS; spare++) begin
-          if (|col_active_hit[spare]) begin
+          if (|col_blamed[spare]) begin
             next.spare_col[spare].state = SPARE_BAD;
           end
         end
@@ -138,13 +155,13 @@ module rl_bira_update
       // only two of its bits, so only narrow reads condemn an active column.
       if (!wide) begin
         for (int spare = 0; spare < SPARE_COLS; spare++) begin
-          if (|col_active_hit[spare]) begin
+          if (|col_blamed[spare]) begin
             next.spare_col[spare].state = SPARE_BAD;
           end
         end
         for (int part = 0; part < EVENT_CELLS; part++) begin
           for (int spare = 0; spare < SPARE_COLS; spare++) begin
-            needs_column[part] = needs_column[part] || col_active_hit[spare][part];
+            needs_column[part] = needs_column[part] || col_blamed[spare][part];
           end
         end
       end
@@ -161,7 +178,8 @@ module rl_bira_update
 
       // Find the uncovered cells
       for (int part = 0; part < EVENT_CELLS; part++) begin
-        uncovered[part] = cell_valid[part] && !wide && !row_covered && !needs_column[part];
+        uncovered[part] = cell_valid[part] && !wide && !row_covered && !needs_column[part] &&
+            !col_doubted[part];
         for (int spare = 0; spare < SPARE_COLS; spare++) begin
           uncovered[part] = uncovered[part] && !col_new_hit[spare][part];
         end
@@ -251,5 +269,9 @@ module rl_bira_update
   end
 
   assign state_out = next;
+
+  // A doubtful failure on an active column that no active spare row takes leaves the repair
+  // unconfirmed
+  assign doubted   = (|col_doubted) && !(|row_bad_hit) && !(|row_active_hit);
 
 endmodule

@@ -56,8 +56,10 @@ module rl_verdict
       end else if (HAS_BIRA && bira.analyzed[mem] && !bira.repairable[mem]) begin
         verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (HAS_BIRA && bira.analyzed[mem]) begin
-        // The analysis never saw the suspect reads of a serial memory
-        verdict_next[mem] = mem_suspect[mem] ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
+        // The analysis never saw the suspect reads of a serial memory, and cannot trust a
+        // failure of doubtful bit on an active spare column
+        verdict_next[mem] = (mem_suspect[mem] || bira.unconfirmed[mem]) ? VERDICT_UNCONFIRMED :
+            VERDICT_REPAIRABLE;
       end else begin
         // A failing memory reads as FAIL until its analysis ends
         verdict_next[mem] = VERDICT_FAIL;

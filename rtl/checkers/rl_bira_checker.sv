@@ -24,16 +24,20 @@ module rl_bira_checker
     input spare_flags_t [NUM_MEM-1:0] defective,
 
     // Internal state
-    input bira_state_t [NUM_MEM-1:0] state,
-    input logic                      update_valid,
-    input logic        [INDEX_W-1:0] update_memory,
-    input logic        [NUM_MEM-1:0] pending,
-    input logic                      done_valid
+    input bira_state_t [   NUM_MEM-1:0] state,
+    input logic                         update_valid,
+    input logic        [   INDEX_W-1:0] update_memory,
+    input logic                         update_ambiguous,
+    input spare_col_t  [SPARE_COLS-1:0] update_columns,
+    input spare_col_t  [SPARE_COLS-1:0] updated_columns,
+    input logic        [   NUM_MEM-1:0] pending,
+    input logic                         done_valid
 );
 
   logic [NUM_MEM-1:0] row_clash;
   logic [NUM_MEM-1:0] col_clash;
   logic [NUM_MEM-1:0] flagged_enabled;
+  logic [SPARE_COLS-1:0] column_condemned;
 
   // Find two spares on one line
   always_comb begin
@@ -48,6 +52,14 @@ module rl_bira_checker
           (state[mem].spare_col[0].column == state[mem].spare_col[1].column) &&
           !(state[mem].spare_col[0].state == SPARE_ACTIVE &&
             state[mem].spare_col[1].state == SPARE_ACTIVE);
+    end
+  end
+
+  // Find spare columns that an update condemns
+  always_comb begin
+    for (int spare = 0; spare < SPARE_COLS; spare++) begin
+      column_condemned[spare] = (update_columns[spare].state != SPARE_BAD) &&
+          (updated_columns[spare].state == SPARE_BAD);
     end
   end
 
@@ -91,6 +103,10 @@ module rl_bira_checker
   group_end_clear :
   assert property (group_end |-> !event_valid || !end_lanes[event_data.memory[INDEX_W-1:0]]);
 
+  // A failure of doubtful bit never condemns a spare column
+  doubtful_keeps_columns :
+  assert property (update_valid && update_ambiguous |-> column_condemned == '0);
+
   // One spare per line, apart from a line repeated in the collar image
   one_row_spare_per_line :
   assert property (row_clash == '0);
@@ -130,6 +146,9 @@ bind rl_bira rl_bira_checker #(
     .state(state),
     .update_valid(update_valid),
     .update_memory(update_memory),
+    .update_ambiguous(update_event.ambiguous),
+    .update_columns(update_state.spare_col),
+    .updated_columns(updated_state.spare_col),
     .pending(pending),
     .done_valid(done_valid)
 );

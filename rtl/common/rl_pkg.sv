@@ -379,6 +379,7 @@ package rl_pkg;
     logic [PHYS_COL_W-1:0] column;
     logic [PHYS_COL_W-1:0] column_second;
     logic [1:0]            bit_count;      // 1, 2, or 3 for three and more
+    logic                  ambiguous;      // serial read whose bit may be wrong
   } fail_event_t;
 
   // Repair word of one memory, 56 bits

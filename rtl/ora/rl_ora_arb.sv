@@ -92,7 +92,10 @@ module rl_ora_arb
   logic expand_last;
   lane_t expand_lane;
   arb_bits_t remaining;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The doubtful-bit flag goes to the event only
   read_info_t expand_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RETEST_W-1:0] expand_received;
   arb_bits_t expand_read_fail;
   logic [COUNT_W-1:0][ARB_W-1:0] expand_retest_fail;
@@ -199,6 +202,7 @@ module rl_ora_arb
     event_next.column = (PHYS_COL_W'(first_index) << load_mux) | column_address;
     event_next.column_second = '0;
     event_next.bit_count = 2'd1;
+    event_next.ambiguous = load_read.info.ambiguous;
     if (|second_bit) begin
       event_next.column_second = (PHYS_COL_W'(second_index) << load_mux) | column_address;
       event_next.bit_count = three_or_more(DATA_W'(load_read.fail)) ? 2'd3 : 2'd2;

@@ -61,6 +61,7 @@ module rl_ora_compare
   logic [BIT_W-1:0] position;
   logic mismatch_any;
   logic suspect;
+  logic ambiguous;
   logic [BIT_W-1:0] located;
 
   // Delay the address and read flag to the read-data cycle
@@ -144,11 +145,13 @@ module rl_ora_compare
         .locating(arrived.locating),
         .locating_muxed(arrived.locating_muxed),
         .located(located),
-        .suspect(suspect)
+        .suspect(suspect),
+        .ambiguous(ambiguous)
     );
   end else begin : g_parallel_locate
-    assign located = '0;
-    assign suspect = 1'b0;
+    assign located   = '0;
+    assign suspect   = 1'b0;
+    assign ambiguous = 1'b0;
   end
 
   // Context of the arriving read
@@ -161,6 +164,7 @@ module rl_ora_compare
     arrive_info.shift_right = CFG.serial && arrived.shift_right;
     arrive_info.position = located;
     arrive_info.suspect = suspect;
+    arrive_info.ambiguous = ambiguous;
     arrive_info.retest_mode = 1'b0;
   end
 

@@ -22,9 +22,10 @@ module rl_ora_locate
     input logic              locating,
     input logic              locating_muxed,
 
-    // Located bit and suspect flag of that read
+    // Located bit and suspect flag of that read, and whether that bit may be wrong
     output logic [BIT_W-1:0] located,
-    output logic             suspect
+    output logic             suspect,
+    output logic             ambiguous
 );
 
   localparam logic [BIT_W-1:0] UNLOCATED_BIT = '1;
@@ -61,6 +62,11 @@ module rl_ora_locate
       located = position;
     end
   end
+
+  // Only the entry bit after a write and the exit bit at the first position of a pass hold
+  // a content straight from serial-in. Any other located bit comes from content that has
+  // shifted through other cells, so a fault elsewhere in the word can move it.
+  assign ambiguous = by_pass && (located != (shift_right ? '0 : TOP_BIT));
 
   // Open a pass at its first failing position
   assign pass_start = arrive_valid && !arrive_retest && by_pass && pass_locates && arrive_fail &&

@@ -35,6 +35,7 @@ package rl_ora_pkg;
     logic             shift_right;
     logic [BIT_W-1:0] position;
     logic             suspect;
+    logic             ambiguous;
   } entry_place_t;
 
   // Context of one failing read
@@ -47,6 +48,7 @@ package rl_ora_pkg;
     logic              shift_right;
     logic [BIT_W-1:0]  position;
     logic              suspect;
+    logic              ambiguous;
     logic              retest_mode;
   } read_info_t;
 

@@ -324,11 +324,13 @@ module rl_ora_store
     head_info.shift_right = 1'b0;
     head_info.position = '0;
     head_info.suspect = 1'b0;
+    head_info.ambiguous = 1'b0;
     head_info.retest_mode = retest_on;
     if (SERIAL) begin
       head_info.shift_right = head_place.shift_right;
       head_info.position = head_place.position;
       head_info.suspect = head_place.suspect;
+      head_info.ambiguous = head_place.ambiguous;
     end
     head_read_fail = ARB_W'(rows[head_row]);
     for (int plane = 0; plane < COUNT_W; plane++) begin
@@ -346,6 +348,7 @@ module rl_ora_store
         place[new_ptr].shift_right <= arrive_info.shift_right;
         place[new_ptr].position <= arrive_info.position;
         place[new_ptr].suspect <= arrive_info.suspect;
+        place[new_ptr].ambiguous <= arrive_info.ambiguous;
       end
     end
 

@@ -250,6 +250,7 @@ module rl_top
     assign bira_bus.allocation = '0;
     assign bira_bus.analyzed = '0;
     assign bira_bus.repairable = '0;
+    assign bira_bus.unconfirmed = '0;
     assign bira_bus.defective = '0;
   end
 

@@ -194,6 +194,7 @@ module tb_rl_bira;
     data.column_second = (read.bit_total >= 2) ?
         PHYS_COL_W'((read.second_bit << mux_log2) | read.column_address) : '0;
     data.bit_count = (read.bit_total >= 3) ? 2'd3 : 2'(read.bit_total);
+    data.ambiguous = 1'b0;
     return data;
   endfunction
 
