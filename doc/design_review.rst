@@ -426,7 +426,7 @@ that already carries flags, and found no case in which an exact read names a wro
        active spare column flags nothing, counts as covered and makes the memory repairable
        unconfirmed. Spare rows keep the parallel rule, because the row of a serial failure
        is always right.
-     - not yet covered
+     - ``poweron_mislocated_flags``, ``poweron_serial_bad_spare``
    * - R2
      - A defective spare column of a serial memory on a bit other than 0 and W-1 fails only
        in reads that are not exact, so it is never flagged. The memory reads repairable
@@ -434,7 +434,7 @@ that already carries flags, and found no case in which an exact read names a wro
        unused.
      - low
      - None in the design. The specification states it and Known issues lists it.
-     - not yet covered
+     - ``poweron_serial_bad_spare``
    * - R3
      - An image written back before this rule can carry flags on good serial spare columns.
        eFuse bits cannot be cleared and every load sets the flags again, so such a part

@@ -1705,7 +1705,7 @@ exercises the case, where there is one.
        ends
      - The memory gets the verdict of the complete run
      - Redundancy analysis and verdicts
-     - ``lane_stop_retest``
+     - ``lane_stop_retest``, ``abort_race``
    * - A command accepted after an ``ABORT`` before the stopped command has posted
      - Not flushed, runs next
      - Commands

@@ -30,23 +30,6 @@ Design
        rounds with one stuck cell and with two faulty bits in one word, and
        ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
        ``done``.
-   * - Confirmation rounds can flag good spares
-     - A fault that the serial location rule places at a good bit fails again in the next
-       power-on confirmation round, on the line of the spare that the analysis put on that
-       bit. That spare is flagged defective and its line moves to another spare, so two
-       rounds can flag both spare columns and end the memory unrepairable where one spare
-       column on the faulty bit would repair it. The flags go into the merged image and keep
-       those good spares off at the next power-on. The rounds are kept as specified because
-       their only other source of information is the same mislocation.
-       ``poweron_mislocated_flags`` shows the case on the 128 x 16 serial memory, and the
-       design matches the model in it. A state coupling fault in one word of three rows, in
-       which bit a at 1 holds bit a + 2 at 0 (a is 6 and 10 on the two seeds), is located at
-       bit a + 1. Step 2 puts a spare column on that good bit, round 1 flags it and moves
-       its line to the other spare column, round 2 flags that one too, and the memory reads
-       unrepairable at ``done`` with both spare columns flagged. A single transition fault
-       does not reach the case under DiagRSMarch. Every locating pass of that program sees a
-       word of one value, so a transition fault that corrupts a passing content also keeps
-       the wrong value itself and is located at its own bit.
    * - Size of the block
      - At full size the current RTL synthesizes to 1,032,052 cells and 111,473 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
@@ -87,26 +70,32 @@ Design
        ``rec_valid`` falls without a transfer (see Reading the log in the specification). A
        receiver that holds to the rule that valid stays high until ready must be cleared
        with the block. The record was asked to be discarded, so no count covers it.
-   * - ``ABORTED`` on a completed command
-     - An abort performed too late to stop the last step of a command, but before the cycle
-       in which the command ends, still makes it post ``ABORTED`` while its results are
-       complete (for example a ``FUSE_LOAD`` with ``FUSE_STATUS[0]`` set), as the
-       specification states under Commands. Software must read the results, not only the
-       completion code, after an abort. An abort in the cycle in which the command ends
-       leaves its own status. ``abort_race`` and ``meet_abort_end`` sweep the abort across
-       the end of a run and accept either status at every point, so the cycle at which the
-       status changes and the results of a late-aborted command are not checked.
    * - eFuse acknowledge must be a pulse
      - An abort or the 256-cycle time-out withdraws ``fuse_req`` without an acknowledge. An
        acknowledge still high when the next request starts is taken for that request, so
        the eFuse array must give ``fuse_ack`` as a one-cycle pulse, as the specification
        requires.
-   * - Verdict of a memory that finished before a stop
-     - When an abort or the watchdog stops a run after a memory has made all of its reads,
-       the specification does not say whether that memory reads incomplete or its full
-       verdict, so ``lane_stop_retest`` accepts both. The failing bits that the comparators
-       hand to the log are not readable in any register, so the conservation check of
-       ``lane_conservation`` takes that side from the model.
+   * - Conservation check takes the comparator side from the model
+     - The failing bits that the comparators hand to the log are not readable in any
+       register, so the conservation check of ``lane_conservation`` takes that side from the
+       model.
+   * - Serial spare columns off the end bits are never flagged
+     - On a serial memory only exact reads flag an active spare column (see Defective spares
+       on serial memories in the specification), and exact reads name bit 0 or bit W-1. A
+       defective spare column on any other bit is therefore never flagged. The memory reads
+       repairable unconfirmed at every power-on with the bad spare applied and the other
+       spare column unused, so it is not repaired. The verdict says so, and no good spare is
+       lost. A later rule could move such a line to a free spare column without flagging it.
+       ``poweron_serial_bad_spare`` shows both sides: a bad spare column on an end bit is
+       flagged and replaced, one on an inner bit is not flagged and its memory reads
+       repairable unconfirmed at ``done``.
+   * - Flags already fused on good serial spares
+     - Images written back by release 1.0 flagged a serial spare column on any failure on its
+       line, so a part fused then can carry flags on good spare columns (the case of
+       ``poweron_mislocated_flags``). eFuse bits cannot be cleared and every load sets the
+       flags again, so such a part keeps losing those spares. A flag in an image does not
+       record the evidence behind it, so the block cannot tell these flags apart without a
+       new image version.
 
 Checks not yet run or not yet passing
 -------------------------------------
