@@ -43,7 +43,10 @@ Design
        about 13,200 cells and 1,478 flops. Most of the remaining cells are logic, not
        storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,039
        cells for 2,417 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
-       No further area work was done after this figure.
+       No further area work was done after this figure. The rules for verdicts after a stop
+       and for serial spare evidence came later and add about 1,050 flops, most of them
+       eleven per scheduler lane. That count is taken from the RTL by hand, because
+       ``make synth`` and ``make synth-pnr`` were not run again.
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 68,405 ASAP7 cells and 9,099 flops with the unit hierarchy
