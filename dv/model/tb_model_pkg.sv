@@ -1618,9 +1618,9 @@ package tb_model_pkg;
       run_observations[run] = observations;
       for (int m = 0; m < num_mem; m++) begin
         run_verdict[run][m] = verdict[m];
-        run_failed[run][m]  = group_mask[lane_group[m]] && lane_enable[m] && failed[m];
+        run_failed[run][m] = group_mask[lane_group[m]] && lane_enable[m] && failed[m];
         run_sram_reads[run][m] = sram_reads[m];
-        run_defect[run][m]  = defect_flags(m);
+        run_defect[run][m] = defect_flags(m);
       end
     endfunction
 
@@ -1918,9 +1918,20 @@ package tb_model_pkg;
           reads.push_back(cell_read[m][i]);
           exact.push_back(cell_exact[m][i]);
         end
-        void'(analyse_spares(rows, columns, reads, exact, run_spares[m].row_en, run_spares[m].row,
-                             run_spares[m].column_en, run_spares[m].column, flags_before[m], flags,
-                             unused, ambiguous));
+        void'(analyse_spares(
+            rows,
+            columns,
+            reads,
+            exact,
+            run_spares[m].row_en,
+            run_spares[m].row,
+            run_spares[m].column_en,
+            run_spares[m].column,
+            flags_before[m],
+            flags,
+            unused,
+            ambiguous
+        ));
         spare_defect[m] = flags;
       end
     endfunction

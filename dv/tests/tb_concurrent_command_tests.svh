@@ -456,28 +456,27 @@ task automatic test_meet_watchdog_end();
     submit_ok(command_word(CMD_CLEAR_LOG));
     wait_completion(5000, entry);
     posted = stop_posted_cycle();
-    expected_status = stop_watchdog_status(posted, stop_first_command_ready, longint'(limit),
-                                           int'(ST_OK));
-    check(
-        entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
-        $sformatf(
-        "WATCHDOG %0d: run record seq %0d %s, posted %0d cycles after the CMD pready, expected %s",
-        limit,
-        entry.number,
-        status_name(
-            entry.status
-        ),
-        posted - stop_first_command_ready,
-        status_name(
-            expected_status
-        )
-        ));
+    expected_status =
+        stop_watchdog_status(posted, stop_first_command_ready, longint'(limit), int'(ST_OK));
+    check(entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
+          $sformatf(
+          "WATCHDOG %0d: run record seq %0d %s, posted %0d cycles after the CMD pready, expected %s",
+          limit,
+          entry.number,
+          status_name(
+              entry.status
+          ),
+          posted - stop_first_command_ready,
+          status_name(
+              expected_status
+          )
+          ));
     if (entry.status == ST_OK) ok_count++;
     else timeout_count++;
     if (posted == stop_first_command_ready + 1 + longint'(limit)) begin
       posted_at_limit++;
-      note($sformatf("WATCHDOG %0d: the run posted in the cycle its count reached the limit",
-                     limit));
+      note($sformatf("WATCHDOG %0d: the run posted in the cycle its count reached the limit", limit
+           ));
     end
     expect_completion(5000, (next_number + 1) % 256, CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf(
                       "WATCHDOG %0d: command behind the run", limit));
@@ -521,21 +520,20 @@ task automatic test_meet_watchdog_abort();
     // The watchdog stops the run in stop_cycle, the ABORT is performed the cycle before its pready
     stop_cycle = stop_first_command_ready + 1 + 300;
     expected_status = stop_abort_ready - 1 < stop_cycle ? int'(ST_ABORTED) : int'(ST_TIMEOUT);
-    check(
-        entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
-        $sformatf(
-        "delay %0d: run record valid %0b seq %0d %s, ABORT pready %0d cycles after the CMD pready, expected %s",
-        delay,
-        entry.valid,
-        entry.number,
-        status_name(
-            entry.status
-        ),
-        stop_abort_ready - stop_first_command_ready,
-        status_name(
-            expected_status
-        )
-        ));
+    check(entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
+          $sformatf(
+          "delay %0d: run record valid %0b seq %0d %s, ABORT pready %0d cycles after the CMD pready, expected %s",
+          delay,
+          entry.valid,
+          entry.number,
+          status_name(
+              entry.status
+          ),
+          stop_abort_ready - stop_first_command_ready,
+          status_name(
+              expected_status
+          )
+          ));
     check(behind.valid && behind.number == (next_number + 1) % 256 && behind.status == ST_ABORTED,
           $sformatf(
           "delay %0d: command behind the run valid %0b seq %0d %s",

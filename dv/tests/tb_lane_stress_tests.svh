@@ -914,11 +914,10 @@ endfunction
 
 // One run stopped by ABORT a few cycles after a failing read of the target memory, or by the
 // watchdog, then every memory checked against its reads
-task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retest,
-                               input bit by_watchdog, input int target, input int position,
-                               input int watchdog, input int delay, input string tag,
-                               output int waiting_total, output int cut_total,
-                               output int finished_total);
+task automatic lane_stop_round(
+    input logic [NUM_GROUP-1:0] mask, input int retest, input bit by_watchdog, input int target,
+    input int position, input int watchdog, input int delay, input string tag,
+    output int waiting_total, output int cut_total, output int finished_total);
   completion_t entry;
   logic [31:0] value;
   logic [31:0] verdicts[8];
@@ -978,8 +977,8 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
   check(stop_irq_seen, $sformatf("%s: irq never rose for the RUN record", tag));
   posted = stop_posted_cycle();
   if (by_watchdog) begin
-    expected_status = stop_watchdog_status(posted, stop_command_ready, longint'(watchdog),
-                                           int'(ST_OK));
+    expected_status =
+        stop_watchdog_status(posted, stop_command_ready, longint'(watchdog), int'(ST_OK));
   end else begin
     expected_status = stop_abort_status(posted, stop_abort_ready, int'(ST_OK));
   end
@@ -1042,11 +1041,7 @@ task automatic lane_stop_round(input logic [NUM_GROUP-1:0] mask, input int retes
     verdict = int'(verdict_of(verdicts, m));
     waiting_total += waiting;
     check(issued[m] <= model_ref.sram_reads[m], $sformatf(
-          "%s: memory %0d made %0d reads, the model %0d",
-          tag,
-          m,
-          issued[m],
-          model_ref.sram_reads[m]
+          "%s: memory %0d made %0d reads, the model %0d", tag, m, issued[m], model_ref.sram_reads[m]
           ));
     check(errors == 0, $sformatf(
           "%s: memory %0d, %0d differences after %0d of %0d reads",
@@ -1160,8 +1155,8 @@ task automatic test_lane_stop_retest();
     if (by_watchdog && times.size() > 0) begin
       watchdog = int'(times[$urandom_range(times.size()-1)]) + $urandom_range(0, 50) - 4;
     end
-    lane_stop_round(mask, retest, by_watchdog, memory, position, watchdog, delay, tag, waiting,
-                    cut, finished);
+    lane_stop_round(mask, retest, by_watchdog, memory, position, watchdog, delay, tag, waiting, cut,
+                    finished);
     finished_memories += finished;
     if (by_watchdog) watchdog_waiting += waiting;
     else abort_waiting += waiting;

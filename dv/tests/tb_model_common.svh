@@ -416,7 +416,7 @@ endfunction
 
 // Records of one memory against the model for a run stopped after the reads it was given
 function automatic int model_check_stopped(input int memory, input int issued, input string tag,
-                                          output int waiting, output bit failed);
+                                           output int waiting, output bit failed);
   int unsigned seen[longint unsigned];
   tb_fault_pkg::tb_sram_monitor monitor;
   int errors;

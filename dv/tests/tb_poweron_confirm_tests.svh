@@ -1484,8 +1484,8 @@ task automatic test_poweron_mislocated_flags();
   poweron_start(image, "mislocated");
 
   // The model must put one spare column on the good bit and keep it there unflagged
-  poweron_expect_model(memory, tb_model_pkg::VERDICT_UNCONFIRMED,
-                       tb_model_pkg::VERDICT_UNCONFIRMED, 3, "mislocated");
+  poweron_expect_model(memory, tb_model_pkg::VERDICT_UNCONFIRMED, tb_model_pkg::VERDICT_UNCONFIRMED,
+                       3, "mislocated");
   allocated = model_ref.applied[1][memory];
   spare = -1;
   for (int s = 0; s < 2; s++)
@@ -1564,8 +1564,8 @@ task automatic test_poweron_serial_bad_spare();
       memories[1] = m;
     end
   end
-  check(memories[1] >= 0, $sformatf("no second serial memory in the group of memory %0d",
-                                    memories[0]));
+  check(memories[1] >= 0, $sformatf(
+        "no second serial memory in the group of memory %0d", memories[0]));
   if (memories[1] < 0) return;
   bits[0] = test_seed % 2 == 1 ? int'(MEM_TABLE[memories[0]].width) - 1 : 0;
   bits[1] = 1 + $urandom_range(int'(MEM_TABLE[memories[1]].width) - 3);
@@ -1604,14 +1604,16 @@ task automatic test_poweron_serial_bad_spare();
         4'(1 << (2 + spares[0]))
         ));
   moved = model_ref.applied[1][memories[0]];
-  check(moved.column_en[1-spares[0]] && moved.column[1-spares[0]] == lines[0] &&
-            !moved.column_en[spares[0]], $sformatf(
-        "serial bad spare: step 3 of the model applies%s, the test expects the line on spare column %0d",
-        tb_model_pkg::spare_text(
-            moved
-        ),
-        1 - spares[0]
-        ));
+  check(
+      moved.column_en[1-spares[0]] && moved.column[1-spares[0]] == lines[0] &&
+            !moved.column_en[spares[0]],
+      $sformatf(
+      "serial bad spare: step 3 of the model applies%s, the test expects the line on spare column %0d",
+      tb_model_pkg::spare_text(
+          moved
+      ),
+      1 - spares[0]
+      ));
   for (int r = 0; r < 3; r++) begin
     check(model_ref.run_defect[r][memories[1]] == 4'b0000, $sformatf(
           "serial bad spare: the model flags %04b on memory %0d after run %0d, the test expects none",
