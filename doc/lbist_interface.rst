@@ -490,7 +490,9 @@ BAD_ACCESS, and so is a write to a read-only register or a write whose ``pstrb``
    * - TESTER_TIMEOUT
      - sticky: in this tester session a capture handshake timed out
    * - OCC_READY
-     - every OCC reports functional mode and idle
+     - every OCC reports functional mode and idle. A live level, so it reads 1 in the first
+       cycle after a reset. After a TIMEOUT it can fall for a while, when a slow OCC takes a
+       test-mode level that was raised only briefly; software waits for it to rise again
    * - OCC_TEST
      - every OCC reports test mode with its functional gate closed
    * - CAPTURES
