@@ -98,10 +98,12 @@ module rl_ora_log_checker #(
       if (entry_valid[index]) begin
         stored_sum += 32'(entry_repeat[index]) + 32'd1;
         valid_count += 1'b1;
-      end
-      for (int other = index + 1; other < FIFO_DEPTH; other++) begin
-        if (entry_valid[index] && entry_valid[other] && entry_key[index] == entry_key[other]) begin
-          duplicate = 1'b1;
+
+        // Compare with the later valid entries only, so empty entries cost nothing
+        for (int other = index + 1; other < FIFO_DEPTH; other++) begin
+          if (entry_valid[other] && entry_key[index] == entry_key[other]) begin
+            duplicate = 1'b1;
+          end
         end
       end
     end
