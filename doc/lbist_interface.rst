@@ -296,9 +296,13 @@ the codec clock mux, the codec reset synchronizer and the OCC control flops in e
 which releases while their input is low, because the select stays on ``clk`` through and after
 a reset.
 They are the exceptions because their clock may be stopped during a reset. A core reset
-(``rst_n`` low) clears both select flops of the codec clock mux at once, so the codec clock
-stays low during the reset, and after the reset the ``clk`` select rises on ``clk``, giving
-only full pulses. The codec therefore runs on ``clk`` after a reset even when ``scan_clk`` is
+(``rst_n`` low) clears the ``scan_clk``-side select flops of the codec clock mux at once,
+because ``scan_clk`` may be stopped high, and the ``clk``-side select flops at the next falling
+edge of ``clk``, so a ``clk`` pulse in progress completes. The codec clock then stays low for
+the rest of the reset, and after the reset the ``clk`` select rises on ``clk``, giving only
+full pulses. A ``scan_clk`` pulse in progress when a core reset asserts may be cut short; that
+is the one exception to the pulse-width rule, and the tester does not assert a core reset
+while it shifts. The codec therefore runs on ``clk`` after a reset even when ``scan_clk`` is
 stopped, and every OCC returns to functional pass-through even when its domain clock is
 stopped.
 
