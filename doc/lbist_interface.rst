@@ -290,11 +290,12 @@ tester modes. The mux switches only on a command, while no run is in progress, a
 clock it has selected as a level synchronized into ``clk`` (``STATUS.CODEC_SCAN``).
 
 Every flop resets synchronously, with these exceptions, which assert their reset at once and
-release it on their own clock through a reset synchronizer: the ``clk``-side select flops of
-the codec clock mux, the codec reset synchronizer and the OCC control flops in each
-``dom_clk`` domain. The ``scan_clk``-side select flops of the mux reset with ``rst_n`` itself,
-which releases while their input is low, because the select stays on ``clk`` through and after
-a reset.
+release it on their own clock: the ``scan_clk``-side select flops of the codec clock mux,
+the codec reset synchronizer and the OCC control flops in each ``dom_clk`` domain. The
+``scan_clk``-side select flops reset with ``rst_n`` itself, which releases while their input is
+low, because the select stays on ``clk`` through and after a reset. The ``clk``-side select
+flops of the mux reset synchronously on the falling edge of ``clk``, which runs through every
+core reset.
 They are the exceptions because their clock may be stopped during a reset. A core reset
 (``rst_n`` low) clears the ``scan_clk``-side select flops of the codec clock mux at once,
 because ``scan_clk`` may be stopped high, and the ``clk``-side select flops at the next falling
