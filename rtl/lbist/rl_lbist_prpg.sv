@@ -118,7 +118,7 @@ module rl_lbist_prpg
     end
   end
 
-  // Phase shifter and bypass paths
+  // Feed each chain from the phase shifter or its bypass path
   for (genvar chain = 0; chain < NUM_CHAIN; chain++) begin : g_chain
     localparam ps_taps_t TAPS = PS_TABLE[chain];
 
@@ -133,7 +133,7 @@ module rl_lbist_prpg
 
   assign chain_si = bypass ? bypass_si : shifted_si;
 
-  // Path tails reach scan_out through the compactor
+  // Leave the path tails to the compactor
   logic unused_tail;
   assign unused_tail = ^chain_so[NUM_CHAIN-1-:NUM_PATH];
 
