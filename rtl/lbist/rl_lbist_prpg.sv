@@ -46,6 +46,7 @@ module rl_lbist_prpg
   tester_part_e part_next;
   logic [COUNT_W-1:0] part_count;
   logic [COUNT_W-1:0] part_limit;
+  logic [COUNT_W-1:0] count_next;
   logic part_last;
   logic init_first;
   logic shift_enable;
@@ -65,21 +66,22 @@ module rl_lbist_prpg
   always_comb begin
     case (part)
       PART_PREAMBLE: begin
-        part_limit = COUNT_W'(PREAMBLE_LEN - 1);
+        part_limit = COUNT_W'(PREAMBLE_LEN);
         part_next  = PART_INIT;
       end
       PART_INIT: begin
-        part_limit = COUNT_W'(INIT_LEN - 1);
+        part_limit = COUNT_W'(INIT_LEN);
         part_next  = PART_SHIFT;
       end
       default: begin
-        part_limit = codec.shift_len - COUNT_W'(1);
+        part_limit = codec.shift_len;
         part_next  = start_part;
       end
     endcase
   end
 
-  assign part_last  = part_count == part_limit;
+  assign count_next = part_count + COUNT_W'(1);
+  assign part_last  = count_next == part_limit;
   assign init_first = part == PART_INIT && part_count == '0;
 
   // Count the edges of a tester shift phase
@@ -91,7 +93,7 @@ module rl_lbist_prpg
       part <= part_next;
       part_count <= '0;
     end else begin
-      part_count <= part_count + COUNT_W'(1);
+      part_count <= count_next;
     end
   end
 
