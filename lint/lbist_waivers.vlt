@@ -4,3 +4,10 @@
 // Package constants serve every unit, the register header and the checkers, so each unit reads
 // only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/lbist/rl_lbist_pkg.sv"
+
+// The name abort is a C++ library word only, and Verilator prefixes generated names
+lint_off -rule SYMRSVDWORD -file "*rtl/lbist/rl_lbist_cmd_if.sv" -match "*abort*"
+
+// The core reset is synchronous in clk and also asserts, without a clock, the reset
+// synchronizers of the codec clock, tck and every dom_clk, whose clocks may be stopped
+lint_off -rule SYNCASYNCNET -file "*rtl/lbist/rl_lbist_top.sv" -match "*'rst_n'*"
