@@ -14,6 +14,8 @@ rtl/lbist/rl_lbist_apb.sv
 rtl/lbist/rl_lbist_regs.sv
 rtl/lbist/rl_lbist_tdr.sv
 rtl/lbist/rl_lbist_access.sv
+rtl/lbist/rl_lbist_capture.sv
+rtl/lbist/rl_lbist_watchdog.sv
 rtl/lbist/rl_lbist_ctrl.sv
 rtl/lbist/rl_lbist_prpg.sv
 rtl/lbist/rl_lbist_compact.sv
