@@ -73,6 +73,7 @@ module rl_lbist_ctrl
 
   // Completion in this cycle
   logic post;
+  logic complete_q;
   result_e post_result;
   logic [SOURCE_W-1:0] post_source;
   result_e final_result;
@@ -576,7 +577,7 @@ module rl_lbist_ctrl
     if (cmd.cmd_valid) begin
       busy_d = 1'b1;
       command_d = cmd.cmd_opcode;
-      abort_d = 1'b0;
+      abort_d = cmd.abort;
       timeout_d = 1'b0;
       pending_source_d = '0;
       unique case (cmd.cmd_opcode)
@@ -639,6 +640,7 @@ module rl_lbist_ctrl
       tester_timeout_q <= 1'b0;
       session_error_q <= 1'b0;
       captures_q <= '0;
+      complete_q <= 1'b0;
     end else begin
       state_q <= state_d;
       command_q <= command_d;
@@ -662,6 +664,7 @@ module rl_lbist_ctrl
       tester_timeout_q <= tester_timeout_d;
       session_error_q <= session_error_d;
       captures_q <= captures_d;
+      complete_q <= post;
     end
   end
 
@@ -678,7 +681,7 @@ module rl_lbist_ctrl
           occ_test: all_test,
           captures: captures_q
       };
-  assign cmd.complete = post;
+  assign cmd.complete = complete_q;
   assign cmd.misr = codec.misr;
 
   // Core scan enable and tester-mode level
