@@ -42,12 +42,13 @@ TB_SOURCES = [
     "dv/lbist/tb/tb_lbist_top.sv",
 ]
 TB_CONFIG = "dv/lbist/tb/tb_lbist.vlt"
+RTL_WAIVERS = "lint/lbist_waivers.vlt"
 DATA_TESTS = "dv/lbist/tests/tb_lbist_data_tests.svh"
 
 # C++ optimization of the generated model
 MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
-RESULT_LINE = re.compile(r"TEST (PASSED|FAILED) (\S+)(?:: (.*))?")
+RESULT_LINE = re.compile(r"TEST (PASSED|FAILED) ([^\s:]+)(?:: (.*))?")
 
 
 def read_table(path):
@@ -65,8 +66,8 @@ def build(config, build_dir, jobs):
     file_list, parameters = CONFIGS[config]
     out = build_dir / config
     out.mkdir(parents=True, exist_ok=True)
-    sources = [s for s in TB_SOURCES if (ROOT / s).exists()]
-    missing = [s for s in TB_SOURCES if not (ROOT / s).exists()]
+    sources = list(TB_SOURCES)
+    missing = [s for s in TB_SOURCES + [RTL_WAIVERS] if not (ROOT / s).exists()]
     if missing:
         print(f"build {config}: missing {' '.join(missing)}", flush=True)
         return None
@@ -75,7 +76,7 @@ def build(config, build_dir, jobs):
         "--x-assign", "unique", "--x-initial", "unique",
         "--timescale", "1ps/1ps", "--top-module", "tb_lbist_top", "--Mdir", str(out / "obj"), "-o", "tb_lbist",
         "-MAKEFLAGS", MAKE_FLAGS, "+incdir+dv/lbist/tests",
-        "-f", file_list, "-f", CHECKERS, TB_CONFIG,
+        "-f", file_list, "-f", CHECKERS, RTL_WAIVERS, TB_CONFIG,
     ]
     if (ROOT / DATA_TESTS).exists():
         command.append("+define+TB_LBIST_DATA_TESTS")
@@ -111,22 +112,22 @@ def run_test(binary, name, config, seed, plusargs, log_dir, cpu_limit):
     log = log_dir / f"{name}.{config}.{seed}.log"
     command = [str(binary), f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2"] + plusargs
-    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(log, "w") as handle:
-        process = subprocess.run(command, cwd=log_dir, stdout=handle, stderr=subprocess.STDOUT,
-                                 preexec_fn=limit_cpu(cpu_limit))
-    after = resource.getrusage(resource.RUSAGE_CHILDREN)
-    cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
+        process = subprocess.Popen(command, cwd=log_dir, stdout=handle,
+                                   stderr=subprocess.STDOUT, preexec_fn=limit_cpu(cpu_limit))
+        _, status, usage = os.wait4(process.pid, 0)
+    returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
     text = log.read_text(errors="replace")
     verdicts = [m for m in RESULT_LINE.finditer(text) if m.group(2) == name]
-    if process.returncode < 0 or process.returncode in (128 + 24, 152):
-        return False, f"stopped at the CPU limit of {cpu_limit} s (code {process.returncode})", cpu
+    if returncode < 0 or returncode in (128 + 24, 152):
+        return False, f"stopped at the CPU limit of {cpu_limit} s (code {returncode})", cpu
     if not verdicts:
-        return False, f"no result line (exit code {process.returncode}, see {log})", cpu
+        return False, f"no result line (exit code {returncode}, see {log})", cpu
     verdict = verdicts[-1]
-    if verdict.group(1) == "PASSED" and process.returncode == 0 and "ERROR" not in text:
+    if verdict.group(1) == "PASSED" and returncode == 0 and "ERROR" not in text:
         return True, "", cpu
-    reason = verdict.group(3) or f"exit code {process.returncode}"
+    reason = verdict.group(3) or f"exit code {returncode}"
     return False, reason, cpu
 
 

@@ -109,14 +109,27 @@
     if (error) fail($sformatf("read of 0x%03h rejected", address));
   endtask
 
-  // TDR accesses: the second scan captures the outcome of the first and sends a read of ID
+  // TDR accesses. An access is sent only when READY was set at its Capture-DR, so a scan is
+  // repeated until it captured READY. The TAP then idles in Run-Test/Idle for tdr_idle tck
+  // cycles, and a second scan captures the outcome and sends a read of ID.
+  int unsigned tdr_idle = 16;
+
+  task automatic tdr_send(input bit write, input logic [APB_ADDR_W-1:0] address,
+                          input logic [APB_DATA_W-1:0] data, output logic [TDR_W-1:0] seen);
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      u_tdr.transfer(write, address, data, seen);
+      u_tdr.idle(tdr_idle);
+      if (seen[TDR_READY_BIT] === 1'b1) return;
+    end
+    fail("TDR READY not captured in 20 scans");
+  endtask
+
   task automatic tdr_transfer(input bit write, input logic [APB_ADDR_W-1:0] address,
                               input logic [APB_DATA_W-1:0] data,
                               output logic [APB_DATA_W-1:0] read_data, output bit error);
     logic [TDR_W-1:0] seen;
-    u_tdr.transfer(write, address, data, seen);
-    u_tdr.transfer(1'b0, REG_ID, '0, seen);
-    if (seen[TDR_READY_BIT] !== 1'b1) fail("TDR not ready one scan latest an access");
+    tdr_send(write, address, data, seen);
+    tdr_send(1'b0, REG_ID, '0, seen);
     read_data = seen[APB_DATA_W-1:0];
     error = seen[TDR_ERROR_BIT];
   endtask
@@ -363,7 +376,7 @@
     bit error;
     longint update;
     read_error(previous);
-    u_tdr.transfer(1'b1, address, data, seen);
+    tdr_send(1'b1, address, data, seen);
     update = u_tdr.update_cycle;
     cycles = 0;
     forever begin
@@ -372,8 +385,7 @@
       if (latest.count != previous.count || cycle > update + 200) break;
     end
     cycles = int'(last_access_cycle - update);
-    u_tdr.transfer(1'b0, REG_ID, '0, seen);
-    check(seen[TDR_READY_BIT] === 1'b1, "TDR not ready one scan latest an access");
+    tdr_send(1'b0, REG_ID, '0, seen);
     if (code == ERR_NONE) begin
       check(seen[TDR_ERROR_BIT] === 1'b0, $sformatf(
             "TDR write 0x%08h to 0x%03h rejected with code %0d", data, address, latest.code));
