@@ -48,6 +48,7 @@ DATA_TESTS = "dv/lbist/tests/tb_lbist_data_tests.svh"
 # C++ optimization of the generated model
 MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
+ERROR_LINE = re.compile(r"^\[\d+\] ERROR: ", re.M)
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED) ([^\s:]+)(?:: (.*))?")
 
 
@@ -125,8 +126,12 @@ def run_test(binary, name, config, seed, plusargs, log_dir, cpu_limit):
     if not verdicts:
         return False, f"no result line (exit code {returncode}, see {log})", cpu
     verdict = verdicts[-1]
-    if verdict.group(1) == "PASSED" and returncode == 0 and "ERROR" not in text:
+    errors = ERROR_LINE.search(text)
+    if verdict.group(1) == "PASSED" and returncode == 0 and not errors:
         return True, "", cpu
+    if verdict.group(1) == "PASSED":
+        first = text[errors.start():].splitlines()[0] if errors else f"exit code {returncode}"
+        return False, f"passed with an error line: {first.strip()}", cpu
     reason = verdict.group(3) or f"exit code {returncode}"
     return False, reason, cpu
 

@@ -14,6 +14,7 @@ module tb_lbist_clock_monitor
     input  logic          cut_scan_enable,
     input  bit            enable,
     input  bit            session,
+    input  bit            capture_window,
     input  int unsigned   pulses,
     input  int unsigned   dom_period,
     input  int unsigned   clk_period,
@@ -34,10 +35,12 @@ module tb_lbist_clock_monitor
     kind_e  kind;
     bit     shift_window;
     bit     in_session;
+    bit     in_capture;
   } pulse_t;
 
-  // What the monitor saw since the last clear
+  // What the monitor saw since the last clear, and errors since the start
   int errors;
+  int all_errors = 0;
   int capture_trains;
   int capture_pulses;
   int bad_trains;
@@ -63,6 +66,7 @@ module tb_lbist_clock_monitor
   longint cut_rise;
   bit cut_rise_window;
   bit cut_rise_session;
+  bit cut_rise_capture;
   logic enable_before;
   longint enable_change;
   pulse_t recent[8];
@@ -96,6 +100,7 @@ module tb_lbist_clock_monitor
 
   function automatic void error(input string message);
     errors++;
+    all_errors++;
     $display("[%0d] ERROR: cut_clk[%0d] %s", cycle, DOMAIN, message);
   endfunction
 
@@ -115,10 +120,18 @@ module tb_lbist_clock_monitor
     enable_change = -1;
   end
 
-  always @(clear_count) clear();
+  // Clear on request. An always block here is taken by Verilator as combinational logic,
+  // which never runs because clear reads nothing, so the wait is written out.
+  initial begin
+    forever begin
+      @(clear_count);
+      clear();
+    end
+  end
 
   assign report = '{
           errors: errors,
+          all_errors: all_errors,
           capture_trains: capture_trains,
           capture_pulses: capture_pulses,
           bad_trains: bad_trains,
@@ -148,10 +161,13 @@ module tb_lbist_clock_monitor
     scan_rise[0] = $time;
   end
 
-  // Keep the scan enable as it stood at the start of each longint step
-  always @(cut_scan_enable) begin
-    if (enable_change != $time) enable_before = !cut_scan_enable;
-    enable_change = $time;
+  // Keep the scan enable as it stood at the start of each time step
+  initial begin
+    forever begin
+      @(cut_scan_enable);
+      if (enable_change != $time) enable_before = !cut_scan_enable;
+      enable_change = $time;
+    end
   end
 
   function automatic bit shift_window_now();
@@ -162,6 +178,7 @@ module tb_lbist_clock_monitor
     cut_rise = $time;
     cut_rise_window = shift_window_now();
     cut_rise_session = session;
+    cut_rise_capture = capture_window;
   end
 
   // Classify each pulse when it ends, once every edge of its longint step has been seen
@@ -179,6 +196,7 @@ module tb_lbist_clock_monitor
       pulse.rise = cut_rise;
       pulse.shift_window = cut_rise_window;
       pulse.in_session = cut_rise_session;
+      pulse.in_capture = cut_rise_capture;
       if (from_codec && (cut_rise_window || !from_dom)) begin
         pulse.kind = KIND_SHIFT;
       end else if (from_dom) begin
@@ -208,6 +226,9 @@ module tb_lbist_clock_monitor
           if (!cut_rise_window) begin
             window_errors++;
             error($sformatf("shift pulse at %0t outside a shift window", cut_rise));
+          end else if (cut_rise_capture) begin
+            window_errors++;
+            error($sformatf("shift pulse at %0t during a capture", cut_rise));
           end
         end
         KIND_CAPTURE: begin
@@ -261,7 +282,7 @@ module tb_lbist_clock_monitor
                   "launch to capture %0d ps, not one period of %0d ps", last_spacing, dom_period));
           end
         end
-        if (pulse.shift_window && pulse.in_session && !train_exempt) begin
+        if (pulse.shift_window && pulse.in_session && !train_exempt && !pulse.in_capture) begin
           window_errors++;
           error($sformatf("capture pulse at %0t inside a shift window", previous));
         end

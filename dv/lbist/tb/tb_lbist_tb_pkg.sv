@@ -5,6 +5,7 @@ package tb_lbist_tb_pkg;
   // What a clock monitor saw since its last clear
   typedef struct packed {
     int     errors;
+    int     all_errors;
     int     capture_trains;
     int     capture_pulses;
     int     bad_trains;

@@ -62,57 +62,73 @@ module tb_lbist_tdr
     end
   endtask
 
+  // Request to the scan process
+  bit request = 1'b0;
+  logic [TDR_W-1:0] request_data;
+  int unsigned request_shifts;
+  bit request_update;
+
   // One DR scan: Capture-DR, shift_count Shift-DR cycles, then Update-DR if update is set. The
   // TAP states change after a falling edge and act at the next rising edge; tdr_tdo is read
-  // before each shifting edge. Bits past the frame are shifted as zero.
+  // before each shifting edge. Bits past the frame are shifted as zero. One process does the
+  // work, so that the call sites stay small.
   task automatic scan(input logic [TDR_W-1:0] data, input int unsigned shift_count,
                       input bit update, output logic [TDR_W-1:0] seen);
-    while (busy) @(negedge tck);
+    wait (!busy);
     busy = 1'b1;
-    seen = '0;
-
-    // Capture-DR
-    @(negedge tck);
-    tdr_select  = 1'b1;
-    tdr_capture = 1'b1;
-    tdr_shift   = 1'b0;
-    tdr_update  = 1'b0;
-
-    // Shift-DR
-    for (int unsigned bit_index = 0; bit_index < shift_count; bit_index++) begin
-      @(negedge tck);
-      tdr_capture = 1'b0;
-      tdr_shift   = 1'b1;
-      if (bit_index < TDR_W) seen[bit_index] = tdr_tdo;
-      tdr_tdi = bit_index < TDR_W ? data[bit_index] : 1'b0;
-    end
-
-    // Exit1-DR, then Update-DR
-    @(negedge tck);
-    tdr_capture = 1'b0;
-    tdr_shift   = 1'b0;
-    if (update) begin
-      @(negedge tck);
-      tdr_update = 1'b1;
-      @(posedge tck);
-      update_time  = $time;
-      update_cycle = cycle;
-      @(negedge tck);
-      tdr_update = 1'b0;
-    end
-    tdr_select = 1'b0;
-    captured   = seen;
-    scans++;
-    if (trace)
-      $display(
-          "tdr scan shifts %0d update %0b sent 0x%011h captured 0x%011h",
-          shift_count,
-          update,
-          data,
-          seen
-      );
+    request_data = data;
+    request_shifts = shift_count;
+    request_update = update;
+    request = 1'b1;
+    wait (!request);
+    seen = captured;
     busy = 1'b0;
   endtask
+
+  initial begin
+    logic [TDR_W-1:0] seen;
+    forever begin
+      wait (request);
+      seen = '0;
+
+      // Capture-DR
+      @(negedge tck);
+      tdr_select = 1'b1;
+      tdr_capture = 1'b1;
+      tdr_shift = 1'b0;
+      tdr_update = 1'b0;
+
+      // Shift-DR
+      for (int unsigned bit_index = 0; bit_index < request_shifts; bit_index++) begin
+        @(negedge tck);
+        tdr_capture = 1'b0;
+        tdr_shift = 1'b1;
+        if (bit_index < TDR_W) seen[bit_index] = tdr_tdo;
+        tdr_tdi = bit_index < TDR_W ? request_data[bit_index] : 1'b0;
+      end
+
+      // Exit1-DR, then Update-DR
+      @(negedge tck);
+      tdr_capture = 1'b0;
+      tdr_shift = 1'b0;
+      if (request_update) begin
+        @(negedge tck);
+        tdr_update = 1'b1;
+        @(posedge tck);
+        update_time = $time;
+        update_cycle = cycle;
+        @(negedge tck);
+        tdr_update = 1'b0;
+      end
+      tdr_select = 1'b0;
+      captured = seen;
+      scans++;
+      if (trace)
+        $display("tdr scan shifts %0d update %0b sent 0x%011h captured 0x%011h", request_shifts,
+                 request_update, request_data, seen);
+      request = 1'b0;
+    end
+  end
 
   // Full 43-bit access; returns the frame captured at its start
   task automatic transfer(input bit write, input logic [APB_ADDR_W-1:0] address,

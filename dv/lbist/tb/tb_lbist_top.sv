@@ -244,6 +244,7 @@ module tb_lbist_top
   // Monitor controls, set by the common tasks
   bit monitor_enable = 1'b0;
   bit session = 1'b0;
+  bit capture_window = 1'b0;
   int unsigned expected_pulses = 2;
   int unsigned monitor_clear = 0;
   clock_report_t clock_report[NUM_DOMAIN];
@@ -270,6 +271,7 @@ module tb_lbist_top
         .cut_scan_enable(cut_scan_enable),
         .enable(monitor_enable),
         .session(session),
+        .capture_window(capture_window),
         .pulses(expected_pulses),
         .dom_period(dom_period[domain]),
         .clk_period(clk_period),
@@ -305,7 +307,7 @@ module tb_lbist_top
   function automatic int monitor_errors();
     int total;
     total = 0;
-    foreach (clock_report[domain]) total += clock_report[domain].errors;
+    foreach (clock_report[domain]) total += clock_report[domain].all_errors;
     return total;
   endfunction
 

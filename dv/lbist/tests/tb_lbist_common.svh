@@ -51,6 +51,11 @@
     irq_before <= irq;
   end
 
+  // One of two texts, without the padding of a conditional on string literals
+  function automatic string pick(input bit condition, input string chosen, input string other);
+    return condition ? chosen : other;
+  endfunction
+
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -69,7 +74,7 @@
     u_apb.transfer(write, address, data, strobe, access_cycle, read_data, error,
                    last_access_cycle, timeout);
     if (timeout)
-      fail($sformatf("APB %s of 0x%03h did not complete in its cycle", write ? "write" : "read",
+      fail($sformatf("APB %s of 0x%03h did not complete in its cycle", pick(write, "write", "read"),
                      address));
   endtask
 
@@ -210,7 +215,7 @@
         (APB_DATA_W'(config_value.settle & 255) << 8);
   endfunction
 
-  task automatic configure(input lbist_config_t config_value);
+  task automatic configure_work(input lbist_config_t config_value);
     reg_write(REG_SHIFT_LEN, config_value.shift_len);
     reg_write(REG_PATTERN_COUNT, config_value.pattern_count);
     reg_write(REG_STOP, (APB_DATA_W'(config_value.stop_en) << 16) |
@@ -321,11 +326,33 @@
     end
   endtask
 
+  // Wait until OCC_READY has read 1 for 256 cycles. After a time-out at test-mode entry a slow
+  // OCC can still take the stale test-mode level and leave again, so the level may dip.
+  task automatic wait_occ_settled(input int unsigned max_cycles);
+    status_t status;
+    longint start;
+    longint ready_since;
+    start = cycle;
+    ready_since = -1;
+    forever begin
+      read_status(status);
+      if (!status.occ_ready) ready_since = -1;
+      else if (ready_since < 0) ready_since = cycle;
+      if (ready_since >= 0 && cycle - ready_since >= 256) break;
+      if (cycle - start > max_cycles) begin
+        fail($sformatf("OCC_READY not steady within %0d cycles", max_cycles));
+        break;
+      end
+    end
+  endtask
+
   // One APB write with its expected rejection code (ERR_NONE for acceptance). Returns the
   // cycles from the access phase to the last cycle before the ERROR register shows it.
-  task automatic expect_write(input logic [APB_ADDR_W-1:0] address,
-                              input logic [APB_DATA_W-1:0] data, input error_e code,
-                              output int unsigned cycles);
+  task automatic expect_transfer_work(input logic [APB_ADDR_W-1:0] address,
+                                      input logic [APB_DATA_W-1:0] data,
+                                      input logic [APB_STRB_W-1:0] strobe, input error_e code,
+                                      output int unsigned cycles);
+    logic [APB_DATA_W-1:0] unused;
     error_reg_t previous;
     error_reg_t latest;
     logic [APB_DATA_W-1:0] value;
@@ -333,7 +360,7 @@
     bit read_error_flag;
     longint access_at;
     read_error(previous);
-    apb_write(address, data, error);
+    apb_transfer(1'b1, address, data, strobe, -1, unused, error);
     access_at = last_access_cycle;
     apb_read(REG_ERROR, value, read_error_flag);
     latest = decode_error(value);
@@ -350,8 +377,14 @@
             "write 0x%08h to 0x%03h: ERROR code %0d source %0d, expected %s from APB", data,
             address, latest.code, latest.source, code.name()));
       check(latest.count == (previous.count < 255 ? previous.count + 1 : 255), $sformatf(
-            "ERROR count %0d latest %0d", latest.count, previous.count));
+            "ERROR count %0d after %0d", latest.count, previous.count));
     end
+  endtask
+
+  task automatic expect_write(input logic [APB_ADDR_W-1:0] address,
+                              input logic [APB_DATA_W-1:0] data, input error_e code,
+                              output int unsigned cycles);
+    expect_transfer(address, data, 4'hF, code, cycles);
   endtask
 
   task automatic expect_command(input logic [APB_DATA_W-1:0] command_word, input error_e code,
@@ -366,7 +399,7 @@
 
   // The same through the TDR. Polls ERROR over APB from the Update-DR edge and returns the
   // clk cycles until the rejection was seen (an upper bound).
-  task automatic expect_write_tdr(input logic [APB_ADDR_W-1:0] address,
+  task automatic expect_write_tdr_work(input logic [APB_ADDR_W-1:0] address,
                                   input logic [APB_DATA_W-1:0] data, input error_e code,
                                   output int unsigned cycles);
     error_reg_t previous;
@@ -376,15 +409,21 @@
     bit error;
     longint update;
     read_error(previous);
-    tdr_send(1'b1, address, data, seen);
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      u_tdr.transfer(1'b1, address, data, seen);
+      if (seen[TDR_READY_BIT] === 1'b1) break;
+      u_tdr.idle(tdr_idle);
+    end
+    check(seen[TDR_READY_BIT] === 1'b1, "TDR READY not captured in 20 scans");
     update = u_tdr.update_cycle;
-    cycles = 0;
     forever begin
       apb_read(REG_ERROR, value, error);
       latest = decode_error(value);
-      if (latest.count != previous.count || cycle > update + 200) break;
+      if (latest.count != previous.count || cycle > update + (code == ERR_NONE ? 64 : 200))
+        break;
     end
     cycles = int'(last_access_cycle - update);
+    u_tdr.idle(tdr_idle);
     tdr_send(1'b0, REG_ID, '0, seen);
     if (code == ERR_NONE) begin
       check(seen[TDR_ERROR_BIT] === 1'b0, $sformatf(
@@ -399,13 +438,13 @@
             "TDR write 0x%08h to 0x%03h: ERROR code %0d source %0d, expected %s from TDR", data,
             address, latest.code, latest.source, code.name()));
       check(latest.count == (previous.count < 255 ? previous.count + 1 : 255), $sformatf(
-            "ERROR count %0d latest %0d", latest.count, previous.count));
+            "ERROR count %0d after %0d", latest.count, previous.count));
     end
   endtask
 
   // Wait for a completion on irq, then read and return the status. done_cycle is the cycle
   // whose ending edge posted the status.
-  task automatic wait_done(input longint max_cycles, output result_e result);
+  task automatic wait_done_work(input longint max_cycles, output result_e result);
     status_t status;
     longint start;
     start = cycle;
@@ -440,7 +479,7 @@
 
   // A whole LBIST run: configure, start, wait, read the MISR and check the clock monitors.
   // expected is a result_e value, or -1 to leave the result to the caller.
-  task automatic run_lbist(input lbist_config_t config_value, input int expected,
+  task automatic run_lbist_work(input lbist_config_t config_value, input int expected,
                            output result_e result, output logic [MISR_W-1:0] misr);
     int unsigned captures;
     int unsigned shifts;
@@ -478,7 +517,7 @@
   endtask
 
   // Tester sessions. scan_clk runs during the clock switch and is stopped low afterwards.
-  task automatic enter_tester(input bit bypass, input int expected, output result_e result);
+  task automatic enter_tester_work(input bit bypass, input int expected, output result_e result);
     status_t status;
     reg_write(REG_IRQ, 32'h1);
     monitor_clear++;
@@ -490,7 +529,8 @@
     wait_done(SWITCH_TIMEOUT + 2 * current_config.capture_timeout + 200, result);
     u_tester.stop_clock(1'b0);
     read_status(status);
-    note($sformatf("enter %s ended %s mode %s", bypass ? "bypass" : "compression", result.name(),
+    note($sformatf("enter %s ended %s mode %s", pick(bypass, "bypass", "compression"),
+                   result.name(),
                    status.mode.name()));
     if (expected >= 0)
       check(int'(result) == expected, $sformatf("enter ended %s, expected %s", result.name(),
@@ -505,7 +545,7 @@
     end
   endtask
 
-  task automatic exit_tester(input int expected, output result_e result);
+  task automatic exit_tester_work(input int expected, output result_e result);
     status_t status;
     reg_write(REG_IRQ, 32'h1);
     u_tester.drive(1'b0, '0);
@@ -566,3 +606,198 @@
     wait_cycles(32'(tester_capture_bound(current_config)));
     if (clock_running) u_tester.stop_clock(1'b0);
   endtask
+
+  // Expected signature of a run, from the reference model on the core's own table
+  function automatic logic [MISR_W-1:0] expected_signature(input lbist_config_t config_value);
+    tb_lbist_model_pkg::lbist_model model;
+    tb_lbist_model_pkg::lbist_config_t model_config;
+    model = new(u_core.table_handle, NUM_SCAN_IN, NUM_SCAN_OUT);
+    model_config.shift_len = config_value.shift_len;
+    model_config.pattern_count = config_value.pattern_count;
+    model_config.stop_en = config_value.stop_en;
+    model_config.stop_pattern = config_value.stop_pattern;
+    model_config.pulses = config_value.pulses;
+    model_config.divider = config_value.divider;
+    model_config.settle = config_value.settle;
+    model_config.domain_mask = config_value.domain_mask;
+    model_config.capture_timeout = config_value.capture_timeout;
+    model_config.seed = config_value.seed;
+    model_config.chain_mask = config_value.chain_mask;
+    model.lbist_run(model_config);
+    if (model.misr_unknown != '0) fail("model signature holds unknown bits");
+    return model.misr;
+  endfunction
+
+  // A valid configuration with the model's signature
+  function automatic lbist_config_t passing_config();
+    lbist_config_t config_value;
+    config_value = default_config();
+    config_value.signature = expected_signature(config_value);
+    return config_value;
+  endfunction
+
+  // Each task below is served by one process, so that its body is compiled once however many
+  // tests call it; Verilator otherwise inlines a task with timing at every call site.
+  bit configure_busy = 1'b0;
+  bit configure_request = 1'b0;
+  lbist_config_t configure_value;
+
+  task automatic configure(input lbist_config_t config_value);
+    wait (!configure_busy);
+    configure_busy = 1'b1;
+    configure_value = config_value;
+    configure_request = 1'b1;
+    wait (!configure_request);
+    configure_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (configure_request);
+      configure_work(configure_value);
+      configure_request = 1'b0;
+    end
+  end
+
+  bit transfer_busy = 1'b0;
+  bit transfer_request = 1'b0;
+  bit transfer_tdr;
+  logic [APB_ADDR_W-1:0] transfer_address;
+  logic [APB_DATA_W-1:0] transfer_data;
+  logic [APB_STRB_W-1:0] transfer_strobe;
+  error_e transfer_code;
+  int unsigned transfer_cycles;
+
+  task automatic expect_transfer(input logic [APB_ADDR_W-1:0] address,
+                                 input logic [APB_DATA_W-1:0] data,
+                                 input logic [APB_STRB_W-1:0] strobe, input error_e code,
+                                 output int unsigned cycles);
+    wait (!transfer_busy);
+    transfer_busy = 1'b1;
+    transfer_tdr = 1'b0;
+    transfer_address = address;
+    transfer_data = data;
+    transfer_strobe = strobe;
+    transfer_code = code;
+    transfer_request = 1'b1;
+    wait (!transfer_request);
+    cycles = transfer_cycles;
+    transfer_busy = 1'b0;
+  endtask
+
+  task automatic expect_write_tdr(input logic [APB_ADDR_W-1:0] address,
+                                  input logic [APB_DATA_W-1:0] data, input error_e code,
+                                  output int unsigned cycles);
+    wait (!transfer_busy);
+    transfer_busy = 1'b1;
+    transfer_tdr = 1'b1;
+    transfer_address = address;
+    transfer_data = data;
+    transfer_code = code;
+    transfer_request = 1'b1;
+    wait (!transfer_request);
+    cycles = transfer_cycles;
+    transfer_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (transfer_request);
+      if (transfer_tdr)
+        expect_write_tdr_work(transfer_address, transfer_data, transfer_code, transfer_cycles);
+      else
+        expect_transfer_work(transfer_address, transfer_data, transfer_strobe, transfer_code,
+                             transfer_cycles);
+      transfer_request = 1'b0;
+    end
+  end
+
+  bit done_busy = 1'b0;
+  bit done_request = 1'b0;
+  longint done_limit;
+  result_e done_result;
+
+  task automatic wait_done(input longint max_cycles, output result_e result);
+    wait (!done_busy);
+    done_busy = 1'b1;
+    done_limit = max_cycles;
+    done_request = 1'b1;
+    wait (!done_request);
+    result = done_result;
+    done_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (done_request);
+      wait_done_work(done_limit, done_result);
+      done_request = 1'b0;
+    end
+  end
+
+  bit run_busy = 1'b0;
+  bit run_request = 1'b0;
+  lbist_config_t run_value;
+  int run_expected;
+  result_e run_result;
+  logic [MISR_W-1:0] run_misr;
+
+  task automatic run_lbist(input lbist_config_t config_value, input int expected,
+                           output result_e result, output logic [MISR_W-1:0] misr);
+    wait (!run_busy);
+    run_busy = 1'b1;
+    run_value = config_value;
+    run_expected = expected;
+    run_request = 1'b1;
+    wait (!run_request);
+    result = run_result;
+    misr = run_misr;
+    run_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (run_request);
+      run_lbist_work(run_value, run_expected, run_result, run_misr);
+      run_request = 1'b0;
+    end
+  end
+
+  bit session_busy = 1'b0;
+  bit session_request = 1'b0;
+  bit session_enter;
+  bit session_bypass;
+  int session_expected;
+  result_e session_result;
+
+  task automatic enter_tester(input bit bypass, input int expected, output result_e result);
+    wait (!session_busy);
+    session_busy = 1'b1;
+    session_enter = 1'b1;
+    session_bypass = bypass;
+    session_expected = expected;
+    session_request = 1'b1;
+    wait (!session_request);
+    result = session_result;
+    session_busy = 1'b0;
+  endtask
+
+  task automatic exit_tester(input int expected, output result_e result);
+    wait (!session_busy);
+    session_busy = 1'b1;
+    session_enter = 1'b0;
+    session_expected = expected;
+    session_request = 1'b1;
+    wait (!session_request);
+    result = session_result;
+    session_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (session_request);
+      if (session_enter) enter_tester_work(session_bypass, session_expected, session_result);
+      else exit_tester_work(session_expected, session_result);
+      session_request = 1'b0;
+    end
+  end

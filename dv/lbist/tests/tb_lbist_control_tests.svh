@@ -1,14 +1,86 @@
 // Logic BIST control tests
 
+  int unsigned worst_reject_cycles = 0;
+
   function automatic logic [APB_DATA_W-1:0] build_word();
     return APB_DATA_W'(NUM_CHAIN) | (APB_DATA_W'(NUM_SCAN_IN) << 9) |
         (APB_DATA_W'(NUM_SCAN_OUT) << 14) | (APB_DATA_W'(NUM_DOMAIN) << 19) |
         (APB_DATA_W'(BUILD_HAS_TDR) << 23);
   endfunction
 
+  function automatic logic [APB_DATA_W-1:0] command(input opcode_e opcode);
+    return APB_DATA_W'(opcode);
+  endfunction
+
+  // Record a rejection time against the bound
+  function automatic void note_reject(input string what, input int unsigned cycles);
+    if (cycles > worst_reject_cycles) worst_reject_cycles = cycles;
+    check(cycles <= 64, $sformatf("%s rejected after %0d cycles", what, cycles));
+  endfunction
+
+  // Rejection through APB, and through the TDR where it is built
+  task automatic expect_reject(input string what, input logic [APB_ADDR_W-1:0] address,
+                               input logic [APB_DATA_W-1:0] data, input error_e code,
+                               input bit via_tdr);
+    int unsigned cycles;
+    if (via_tdr) expect_write_tdr(address, data, code, cycles);
+    else expect_write(address, data, code, cycles);
+    if (code != ERR_NONE) note_reject(via_tdr ? {what, " (TDR)"} : what, cycles);
+  endtask
+
+  // Wait for cut_scan_enable to reach a level, within a bound
+  task automatic wait_scan_enable(input bit level, input int unsigned max_cycles);
+    longint start;
+    start = cycle;
+    while (cut_scan_enable !== level && cycle - start <= max_cycles) @(posedge clk);
+    if (cut_scan_enable !== level)
+      fail($sformatf("cut_scan_enable not %0b within %0d cycles", level, max_cycles));
+  endtask
+
+  // Wait for the next capture pulse on a domain
+  task automatic wait_capture_pulse(input int domain, input int unsigned max_cycles);
+    int seen;
+    longint start;
+    seen = clock_report[domain].dom_pulses;
+    start = cycle;
+    while (clock_report[domain].dom_pulses == seen && cycle - start <= max_cycles)
+      @(posedge clk);
+    if (clock_report[domain].dom_pulses == seen)
+      fail($sformatf("no capture pulse on domain %0d within %0d cycles", domain, max_cycles));
+  endtask
+
+  // Check that no further completion posts for a while
+  task automatic expect_no_completion(input int unsigned cycles);
+    int rises;
+    rises = irq_rises;
+    wait_cycles(cycles);
+    check(irq_rises == rises && irq !== 1'b1, "a second completion was posted");
+  endtask
+
+  // Reset with one APB access placed in the first cycle after the reset ends
+  task automatic reset_with_access(input bit write, input logic [APB_ADDR_W-1:0] address,
+                                   input logic [APB_DATA_W-1:0] data,
+                                   output logic [APB_DATA_W-1:0] read_data, output bit error);
+    longint first;
+    core_reset_assert();
+    session = 1'b0;
+    wait_cycles(8);
+    #1 first = cycle + 1;
+    fork
+      apb_transfer(write, address, data, write ? 4'hF : 4'h0, first, read_data, error);
+    join_none
+    core_reset_release();
+    check(reset_end_cycle == first, "reset ended in another cycle than planned");
+    wait fork;
+    check(last_access_cycle == first, $sformatf(
+          "access placed in cycle %0d after reset completed in cycle %0d", first,
+          last_access_cycle));
+  endtask
+
   // Identification over APB and the TDR
   task automatic test_smoke();
     logic [APB_DATA_W-1:0] value;
+    logic [TDR_W-1:0] seen;
     bit error;
     reset_dut();
     reg_read(REG_ID, value);
@@ -24,13 +96,1369 @@
       tdr_read(REG_BUILD, value, error);
       check(!error && value == build_word(), $sformatf("TDR BUILD 0x%08h", value));
       note("TDR identification read");
+    end else begin
+      u_tdr.transfer(1'b0, REG_ID, '0, seen);
+      u_tdr.transfer(1'b0, REG_ID, '0, seen);
+      check(seen == '0, $sformatf("tdr_tdo not low without the TDR: 0x%011h", seen));
+      note("tdr_tdo stays low without the TDR");
     end
+  endtask
+
+  // Reset values, the first cycle after reset, and a second reset after writes
+  typedef struct {
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] mask;
+  } register_t;
+
+  function automatic logic [NUM_CHAIN-1:0] chain_bits_of(input int word);
+    logic [APB_DATA_W-1:0] bits;
+    for (int j = 0; j < APB_DATA_W; j++) bits[j] = APB_DATA_W * word + j < NUM_CHAIN;
+    return bits;
+  endfunction
+
+  function automatic void reset_table(output register_t table_value[$]);
+    logic [APB_DATA_W-1:0] domains;
+    domains = APB_DATA_W'(ALL_DOMAINS);
+    table_value = {};
+    table_value.push_back('{REG_ID, ID_VALUE, '1});
+    table_value.push_back('{REG_BUILD, build_word(), '1});
+    table_value.push_back('{REG_MAX_SHIFT, MAX_SHIFT, '1});
+    table_value.push_back('{REG_CMD, 0, '1});
+    table_value.push_back('{REG_STATUS, 0, 32'hFFFF_BFFF});
+    table_value.push_back('{REG_IRQ, 0, '1});
+    table_value.push_back('{REG_IRQ_ENABLE, 0, '1});
+    table_value.push_back('{REG_ERROR, 0, '1});
+    table_value.push_back('{REG_MISR_LO, 0, '1});
+    table_value.push_back('{REG_MISR_HI, 0, '1});
+    table_value.push_back('{REG_POWERON, 0, '1});
+    table_value.push_back('{REG_SHIFT_LEN, 0, '1});
+    table_value.push_back('{REG_PATTERN_COUNT, 0, '1});
+    table_value.push_back('{REG_STOP, 0, '1});
+    table_value.push_back('{REG_CAPTURE, CAPTURE_RESET, '1});
+    table_value.push_back('{REG_DOMAIN_MASK, domains, '1});
+    table_value.push_back('{REG_CAPTURE_TIMEOUT, CAPTURE_TIMEOUT_RESET, '1});
+    table_value.push_back('{REG_SEED_LO, 0, '1});
+    table_value.push_back('{REG_SEED_HI, 0, '1});
+    table_value.push_back('{REG_SIGNATURE_LO, 0, '1});
+    table_value.push_back('{REG_SIGNATURE_HI, 0, '1});
+    table_value.push_back('{REG_TESTER_CFG, 0, '1});
+    for (int word = 0; word < CHAIN_MASK_WORDS; word++)
+      table_value.push_back('{REG_CHAIN_MASK + APB_ADDR_W'(4 * word), 0, '1});
+  endfunction
+
+  task automatic check_reset_values(input string when);
+    register_t table_value[$];
+    logic [APB_DATA_W-1:0] value;
+    reset_table(table_value);
+    foreach (table_value[index]) begin
+      reg_read(table_value[index].address, value);
+      check((value & table_value[index].mask) == table_value[index].value, $sformatf(
+            "%s: register 0x%03h reads 0x%08h, reset value 0x%08h", when,
+            table_value[index].address, value, table_value[index].value));
+    end
+  endtask
+
+  // Writable fields of each configuration register
+  function automatic void writable_table(output register_t table_value[$]);
+    table_value = {};
+    table_value.push_back('{REG_IRQ_ENABLE, 0, 32'h1});
+    table_value.push_back('{REG_SHIFT_LEN, 0, 32'hFFFF});
+    table_value.push_back('{REG_PATTERN_COUNT, 0, 32'hFFFF});
+    table_value.push_back('{REG_STOP, 0, 32'h1_FFFF});
+    table_value.push_back('{REG_CAPTURE, 0, 32'hFFF3});
+    table_value.push_back('{REG_DOMAIN_MASK, 0, APB_DATA_W'(ALL_DOMAINS)});
+    table_value.push_back('{REG_CAPTURE_TIMEOUT, 0, 32'hFFFF});
+    table_value.push_back('{REG_SEED_LO, 0, '1});
+    table_value.push_back('{REG_SEED_HI, 0, '1});
+    table_value.push_back('{REG_SIGNATURE_LO, 0, '1});
+    table_value.push_back('{REG_SIGNATURE_HI, 0, '1});
+    table_value.push_back('{REG_TESTER_CFG, 0, 32'h1});
+    for (int word = 0; word < CHAIN_MASK_WORDS; word++)
+      table_value.push_back('{REG_CHAIN_MASK + APB_ADDR_W'(4 * word), 0, chain_bits_of(word)});
+  endfunction
+
+  // Reserved bits that must read zero (DOMAIN_MASK bits at or above NUM_DOMAIN are left out)
+  function automatic logic [APB_DATA_W-1:0] reserved_of(input logic [APB_ADDR_W-1:0] address,
+                                                        input logic [APB_DATA_W-1:0] writable);
+    if (address == REG_DOMAIN_MASK) return 32'hFFFF_FF00;
+    return ~writable;
+  endfunction
+
+  task automatic test_register_reset();
+    register_t table_value[$];
+    logic [APB_DATA_W-1:0] value;
+    bit error;
+    status_t status;
+    reset_dut();
+    check_reset_values("after power-up");
+    wait_occ_ready(400);
+    read_status(status);
+    check(status.occ_ready, "OCC_READY low after reset");
+
+    // Fill every writable register and reset again
+    writable_table(table_value);
+    foreach (table_value[index])
+      reg_write(table_value[index].address, $urandom() & table_value[index].mask | 32'h1);
+    expect_reject("unmapped write", 12'h00C, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    reset_with_access(1'b0, REG_ID, '0, value, error);
+    check(!error && value == ID_VALUE, $sformatf(
+          "read of ID in the first cycle after reset: 0x%08h error %0b", value, error));
+    note($sformatf("ID read in the first cycle after reset (cycle %0d)", reset_end_cycle));
+    check_reset_values("after a second reset");
+
+    // A write in the first cycle after reset takes effect
+    reset_with_access(1'b1, REG_IRQ_ENABLE, 32'h1, value, error);
+    check(!error, "write in the first cycle after reset rejected");
+    reg_read(REG_IRQ_ENABLE, value);
+    check(value == 32'h1, $sformatf("IRQ_ENABLE 0x%08h after a first-cycle write", value));
+    note("write in the first cycle after reset served");
+  endtask
+
+  // Read and write of every register, over APB and the TDR
+  task automatic test_register_access();
+    register_t table_value[$];
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] written;
+    logic [APB_DATA_W-1:0] expected;
+    error_reg_t error_value;
+    bit error;
+    reset_dut();
+    writable_table(table_value);
+    repeat (3) begin
+      foreach (table_value[index]) begin
+        written = $urandom();
+        reg_write(table_value[index].address, written);
+        reg_read(table_value[index].address, value);
+        expected = written & table_value[index].mask;
+        check((value & table_value[index].mask) == expected && (value & reserved_of(
+              table_value[index].address, table_value[index].mask)) == 0, $sformatf(
+              "register 0x%03h wrote 0x%08h read 0x%08h, expected 0x%08h",
+              table_value[index].address, written, value, expected));
+      end
+    end
+    note("read and write of every configuration register");
+
+    // Read-only and unmapped offsets
+    expect_reject("write to ID", REG_ID, 32'h1234, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("write to STATUS", REG_STATUS, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("write to MISR_LO", REG_MISR_LO, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("write to POWERON", REG_POWERON, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("unmapped write 0x00C", 12'h00C, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("unmapped write 0x070", 12'h070, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    expect_reject("unmapped write 0xFFC", 12'hFFC, 32'h1, ERR_BAD_ACCESS, 1'b0);
+    apb_read(12'h0A0, value, error);
+    check(error && value == 0, $sformatf("unmapped read 0x0A0: 0x%08h error %0b", value, error));
+    read_error(error_value);
+    check(error_value.code == ERR_BAD_ACCESS, "unmapped read not recorded as BAD_ACCESS");
+    apb_read(REG_CMD, value, error);
+    check(!error && value == 0, $sformatf("read of CMD: 0x%08h error %0b", value, error));
+
+    // Partial strobes change nothing
+    reg_write(REG_SEED_LO, 32'h1111_1111);
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      int unsigned cycles;
+      expect_transfer(REG_SEED_LO, 32'hFFFF_FFFF, APB_STRB_W'(strobe), ERR_BAD_ACCESS, cycles);
+      note_reject("partial strobe", cycles);
+    end
+    reg_read(REG_SEED_LO, value);
+    check(value == 32'h1111_1111, $sformatf("SEED_LO 0x%08h after partial-strobe writes", value));
+
+    // Any write clears ERROR; IRQ is write-one-to-clear
+    read_error(error_value);
+    check(error_value.count != 0, "ERROR count zero after rejections");
+    reg_write(REG_ERROR, $urandom());
+    read_error(error_value);
+    check(error_value.count == 0 && error_value.code == ERR_NONE, "ERROR not cleared by a write");
+    reg_write(REG_IRQ, 32'h1);
+    reg_read(REG_IRQ, value);
+    check(value == 0, "IRQ set without a completion");
+
+    // The same through the TDR
+    if (BUILD_HAS_TDR) begin
+      for (int round = 0; round < 4; round++) begin
+        written = $urandom();
+        tdr_write(REG_SEED_HI, written, error);
+        check(!error, "TDR write of SEED_HI rejected");
+        reg_read(REG_SEED_HI, value);
+        check(value == written, $sformatf("SEED_HI 0x%08h after TDR write 0x%08h", value,
+                                          written));
+        written = $urandom();
+        reg_write(REG_SIGNATURE_LO, written);
+        tdr_read(REG_SIGNATURE_LO, value, error);
+        check(!error && value == written, $sformatf(
+              "TDR read of SIGNATURE_LO 0x%08h, written 0x%08h", value, written));
+      end
+      expect_reject("write to ID", REG_ID, 32'h1, ERR_BAD_ACCESS, 1'b1);
+      expect_reject("unmapped write", 12'h0A4, 32'h1, ERR_BAD_ACCESS, 1'b1);
+      tdr_read(12'h0A0, value, error);
+      check(error && value == 0, $sformatf("TDR unmapped read 0x%08h error %0b", value, error));
+      note("TDR register access");
+    end
+  endtask
+
+  // A run long enough to hold the block busy for a while (about 4,000 cycles, or about 40,000
+  // cycles for a row of TDR accesses)
+  function automatic lbist_config_t long_config(input bit longer = 1'b0);
+    lbist_config_t config_value;
+    config_value = default_config();
+    config_value.shift_len = longer ? 512 : 64;
+    config_value.pattern_count = longer ? 8 : 6;
+    config_value.divider = 8;
+    config_value.signature = expected_signature(config_value);
+    return config_value;
+  endfunction
+
+  // Configuration lock during a run and a tester session
+  task automatic test_register_lock();
+    register_t table_value[$];
+    lbist_config_t config_value;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] kept[$];
+    result_e result;
+    bit error;
+    reset_dut();
+    wait_occ_ready(400);
+    writable_table(table_value);
+    config_value = long_config();
+    configure(config_value);
+    kept = {};
+    foreach (table_value[index]) begin
+      reg_read(table_value[index].address, value);
+      kept.push_back(value);
+    end
+    for (int round = 0; round < 2; round++) begin
+      reg_write(REG_IRQ, 32'h1);
+      monitor_clear++;
+      session = 1'b1;
+      if (round == 0) begin
+        expect_accept(OP_START_LBIST);
+      end else begin
+        u_tester.run_clock();
+        expect_accept(OP_ENTER_COMPRESSION);
+      end
+      foreach (table_value[index]) begin
+        if (table_value[index].address == REG_IRQ_ENABLE) continue;
+        expect_reject($sformatf("locked write 0x%03h", table_value[index].address),
+                      table_value[index].address, ~kept[index], ERR_LOCKED,
+                      BUILD_HAS_TDR && index % 2 == 1);
+      end
+      reg_write(REG_IRQ_ENABLE, 32'h1);
+      if (round == 0) begin
+        wait_done(lbist_watchdog(config_value) + 200, result);
+        check(result == RESULT_PASS, $sformatf("locked run ended %s", result.name()));
+        session = 1'b0;
+      end else begin
+        wait_done(SWITCH_TIMEOUT + 2 * config_value.capture_timeout + 200, result);
+        u_tester.stop_clock(1'b0);
+        check(result == RESULT_PASS, $sformatf("entry ended %s", result.name()));
+        foreach (table_value[index]) begin
+          if (table_value[index].address == REG_IRQ_ENABLE) continue;
+          expect_reject($sformatf("write 0x%03h in a session", table_value[index].address),
+                        table_value[index].address, ~kept[index], ERR_LOCKED, 1'b0);
+        end
+        exit_tester(RESULT_PASS, result);
+      end
+      foreach (table_value[index]) begin
+        reg_read(table_value[index].address, value);
+        check(value == kept[index], $sformatf("register 0x%03h changed while locked",
+                                              table_value[index].address));
+      end
+      note(pick(round == 0, "locked through a run", "locked through a tester session"));
+    end
+
+    // Unlocked again
+    reg_write(REG_SEED_LO, 32'h5A5A_5A5A);
+    reg_read(REG_SEED_LO, value);
+    check(value == 32'h5A5A_5A5A, "SEED_LO not writable after the lock");
+    if (BUILD_HAS_TDR) begin
+      tdr_write(REG_SEED_HI, 32'hA5A5_A5A5, error);
+      check(!error, "TDR write rejected after the lock");
+    end
+  endtask
+
+  // Bring OCC_READY low: a domain stopped mid-run stays in test mode
+  task automatic make_occ_not_ready(input int domain, output bit done);
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    config_value = default_config();
+    config_value.capture_timeout = 64;
+    configure(config_value);
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    wait_scan_enable(1'b1, 2000);
+    stop_domain(domain, 1'b0);
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    read_status(status);
+    done = !status.occ_ready;
+    note($sformatf("domain %0d stopped: run ended %s source %0d, OCC_READY %0b", domain,
+                   result.name(), status.timeout_source, status.occ_ready));
+  endtask
+
+  // Every rejection code, in check order, through APB and the TDR
+  task automatic bad_commands_on(input bit via_tdr);
+    lbist_config_t config_value;
+    lbist_config_t valid;
+    result_e result;
+    bit not_ready;
+    string path;
+    path = pick(via_tdr, "TDR", "APB");
+
+    // Idle: access and command checks
+    valid = passing_config();
+    configure(valid);
+    expect_reject("write to ID", REG_ID, 32'h1, ERR_BAD_ACCESS, via_tdr);
+    expect_reject("unmapped", 12'h0FC, 32'h1, ERR_BAD_ACCESS, via_tdr);
+    for (int opcode = 0; opcode < 16; opcode++) begin
+      if (opcode >= 1 && opcode <= 6) continue;
+      expect_reject($sformatf("opcode %0d", opcode), REG_CMD, opcode, ERR_UNKNOWN_OPCODE,
+                    via_tdr);
+    end
+    expect_reject("opcode 0 with bit 31", REG_CMD, 32'h8000_0000, ERR_UNKNOWN_OPCODE, via_tdr);
+    for (int bit_index = 4; bit_index < 32; bit_index += 9)
+      expect_reject($sformatf("START with bit %0d", bit_index), REG_CMD,
+                    command(OP_START_LBIST) | (32'h1 << bit_index), ERR_RESERVED_BITS, via_tdr);
+    expect_reject("ABORT with bit 31", REG_CMD, command(OP_ABORT) | 32'h8000_0000,
+                  ERR_RESERVED_BITS, via_tdr);
+    expect_reject("ABORT while idle", REG_CMD, command(OP_ABORT), ERR_NOT_ALLOWED, via_tdr);
+    expect_reject("EXIT while idle", REG_CMD, command(OP_EXIT_TESTER), ERR_NOT_ALLOWED, via_tdr);
+
+    // Idle: configuration checks in order, fixing one field at a time
+    config_value = valid;
+    config_value.shift_len = 0;
+    config_value.pattern_count = 0;
+    config_value.stop_en = 1'b1;
+    config_value.stop_pattern = 0;
+    config_value.domain_mask = 0;
+    config_value.pulses = 3;
+    config_value.divider = 3;
+    config_value.capture_timeout = 0;
+    config_value.seed = 0;
+    configure(config_value);
+    expect_reject("START, all fields bad", REG_CMD, command(OP_START_LBIST), ERR_SHIFT_LEN,
+                  via_tdr);
+    expect_reject("ENTER_COMPRESSION, all fields bad", REG_CMD, command(OP_ENTER_COMPRESSION),
+                  ERR_SHIFT_LEN, via_tdr);
+    expect_reject("ENTER_BYPASS, all fields bad", REG_CMD, command(OP_ENTER_BYPASS),
+                  ERR_DOMAIN_MASK, via_tdr);
+    config_value.shift_len = MAX_SHIFT + 1;
+    configure(config_value);
+    expect_reject("START, L above MAX_SHIFT", REG_CMD, command(OP_START_LBIST), ERR_SHIFT_LEN,
+                  via_tdr);
+    config_value.shift_len = MAX_SHIFT;
+    configure(config_value);
+    expect_reject("START, P of 0", REG_CMD, command(OP_START_LBIST), ERR_PATTERN_COUNT, via_tdr);
+    expect_reject("ENTER_COMPRESSION, no domain", REG_CMD, command(OP_ENTER_COMPRESSION),
+                  ERR_DOMAIN_MASK, via_tdr);
+    config_value.pattern_count = 3;
+    config_value.stop_pattern = 3;
+    configure(config_value);
+    expect_reject("START, K equal to P", REG_CMD, command(OP_START_LBIST), ERR_STOP, via_tdr);
+    config_value.stop_pattern = 40;
+    configure(config_value);
+    expect_reject("START, K above P", REG_CMD, command(OP_START_LBIST), ERR_STOP, via_tdr);
+    config_value.stop_pattern = 1;
+    configure(config_value);
+    expect_reject("START, no domain", REG_CMD, command(OP_START_LBIST), ERR_DOMAIN_MASK, via_tdr);
+    if (NUM_DOMAIN < MAX_DOMAIN) begin
+      config_value.domain_mask = 1 << NUM_DOMAIN;
+      configure(config_value);
+      expect_reject("START, domain above NUM_DOMAIN", REG_CMD, command(OP_START_LBIST),
+                    ERR_DOMAIN_MASK, via_tdr);
+      expect_reject("ENTER_BYPASS, domain above NUM_DOMAIN", REG_CMD, command(OP_ENTER_BYPASS),
+                    ERR_DOMAIN_MASK, via_tdr);
+    end
+    config_value.domain_mask = 1;
+    configure(config_value);
+    expect_reject("START, PULSES 3", REG_CMD, command(OP_START_LBIST), ERR_PULSES, via_tdr);
+    expect_reject("ENTER_BYPASS, PULSES 3", REG_CMD, command(OP_ENTER_BYPASS), ERR_PULSES,
+                  via_tdr);
+    config_value.pulses = 0;
+    configure(config_value);
+    expect_reject("START, PULSES 0", REG_CMD, command(OP_START_LBIST), ERR_PULSES, via_tdr);
+    config_value.pulses = 1;
+    for (int index = 0; index < 7; index++) begin
+      int unsigned divider_values[7] = '{0, 3, 5, 6, 7, 9, 15};
+      config_value.divider = divider_values[index];
+      configure(config_value);
+      expect_reject($sformatf("START, D %0d", config_value.divider), REG_CMD,
+                    command(OP_START_LBIST), ERR_DIVIDER, via_tdr);
+    end
+    config_value.divider = 2;
+    configure(config_value);
+    expect_reject("START, CT 0", REG_CMD, command(OP_START_LBIST), ERR_CAPTURE_TIMEOUT, via_tdr);
+    expect_reject("ENTER_COMPRESSION, CT 0", REG_CMD, command(OP_ENTER_COMPRESSION),
+                  ERR_CAPTURE_TIMEOUT, via_tdr);
+    expect_reject("ENTER_BYPASS, CT 0", REG_CMD, command(OP_ENTER_BYPASS), ERR_CAPTURE_TIMEOUT,
+                  via_tdr);
+    config_value.capture_timeout = 64;
+    configure(config_value);
+    expect_reject("START, seed 0", REG_CMD, command(OP_START_LBIST), ERR_SEED, via_tdr);
+    note($sformatf("%s: idle rejections in order", path));
+
+    // Busy: a run in progress
+    configure(long_config(via_tdr));
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    monitor_clear++;
+    expect_accept(OP_START_LBIST);
+    expect_reject("opcode 0 while busy", REG_CMD, 32'h0, ERR_UNKNOWN_OPCODE, via_tdr);
+    expect_reject("START with bit 4 while busy", REG_CMD, command(OP_START_LBIST) | 32'h10,
+                  ERR_RESERVED_BITS, via_tdr);
+    expect_reject("START while busy", REG_CMD, command(OP_START_LBIST), ERR_BUSY, via_tdr);
+    expect_reject("ENTER_COMPRESSION while busy", REG_CMD, command(OP_ENTER_COMPRESSION),
+                  ERR_BUSY, via_tdr);
+    expect_reject("ENTER_BYPASS while busy", REG_CMD, command(OP_ENTER_BYPASS), ERR_BUSY,
+                  via_tdr);
+    expect_reject("EXIT while busy", REG_CMD, command(OP_EXIT_TESTER), ERR_BUSY, via_tdr);
+    expect_reject("locked write", REG_SHIFT_LEN, 32'h3, ERR_LOCKED, via_tdr);
+    expect_reject("locked write to ID", REG_ID, 32'h3, ERR_BAD_ACCESS, via_tdr);
+    if (!via_tdr) begin
+      int unsigned cycles;
+      expect_transfer(REG_SHIFT_LEN, 32'h3, 4'b0011, ERR_BAD_ACCESS, cycles);
+      note_reject("locked write with partial strobes", cycles);
+    end
+    expect_reject("CLEAR_STATUS while busy", REG_CMD, command(OP_CLEAR_STATUS), ERR_NONE,
+                  via_tdr);
+    expect_reject("ABORT while busy", REG_CMD, command(OP_ABORT), ERR_NONE, via_tdr);
+    wait_done(3 * 256 + 200, result);
+    check(result == RESULT_ABORTED, $sformatf("aborted run ended %s", result.name()));
+    session = 1'b0;
+    note($sformatf("%s: busy rejections in order", path));
+
+    // Tester session
+    configure(valid);
+    enter_tester(1'b0, RESULT_PASS, result);
+    expect_reject("START in a session", REG_CMD, command(OP_START_LBIST), ERR_NOT_ALLOWED,
+                  via_tdr);
+    expect_reject("ENTER_COMPRESSION in a session", REG_CMD, command(OP_ENTER_COMPRESSION),
+                  ERR_NOT_ALLOWED, via_tdr);
+    expect_reject("ENTER_BYPASS in a session", REG_CMD, command(OP_ENTER_BYPASS),
+                  ERR_NOT_ALLOWED, via_tdr);
+    expect_reject("ABORT in a session", REG_CMD, command(OP_ABORT), ERR_NOT_ALLOWED, via_tdr);
+    exit_tester(RESULT_PASS, result);
+    note($sformatf("%s: session rejections", path));
+
+    // OCC not ready
+    make_occ_not_ready(NUM_DOMAIN - 1, not_ready);
+    if (not_ready) begin
+      config_value = valid;
+      configure(config_value);
+      expect_reject("START, OCC not ready", REG_CMD, command(OP_START_LBIST), ERR_OCC_NOT_READY,
+                    via_tdr);
+      expect_reject("ENTER_BYPASS, OCC not ready", REG_CMD, command(OP_ENTER_BYPASS),
+                    ERR_OCC_NOT_READY, via_tdr);
+      config_value.shift_len = 0;
+      configure(config_value);
+      expect_reject("START, OCC not ready and L 0", REG_CMD, command(OP_START_LBIST),
+                    ERR_OCC_NOT_READY, via_tdr);
+      expect_reject("ENTER_COMPRESSION, OCC not ready and L 0", REG_CMD,
+                    command(OP_ENTER_COMPRESSION), ERR_OCC_NOT_READY, via_tdr);
+    end else begin
+      fail("OCC_READY stayed high with a domain clock stopped in test mode");
+    end
+    start_domain(NUM_DOMAIN - 1);
+    wait_occ_ready(2000);
+    note($sformatf("%s: OCC_NOT_READY", path));
+  endtask
+
+  task automatic test_bad_commands();
+    reset_dut();
+    wait_occ_ready(400);
+    for (int path = 0; path <= int'(BUILD_HAS_TDR); path++) bad_commands_on(path == 1);
+    note($sformatf("bad command: worst %0d cycles", worst_reject_cycles));
+  endtask
+
+  // PASS and FAIL runs with the interrupt
+  task automatic test_status_pass_fail();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    logic [APB_DATA_W-1:0] value;
+    int rises;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    rises = irq_rises;
+    run_lbist(config_value, RESULT_PASS, result, misr);
+    check(misr == config_value.signature, $sformatf("MISR 0x%016h, model 0x%016h", misr,
+                                                    config_value.signature));
+    check(irq_rises == rises + 1, "PASS did not raise irq once");
+    config_value.signature = ~config_value.signature;
+    run_lbist(config_value, RESULT_FAIL, result, misr);
+    check(misr == ~config_value.signature, "MISR differs on the failing run");
+    check(irq_rises == rises + 2, "FAIL did not raise irq once");
+
+    // IRQ.DONE without IRQ_ENABLE, then the level with it
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    wait_cycles(32'(lbist_watchdog(config_value)));
+    session = 1'b0;
+    check(irq === 1'b0, "irq high with IRQ_ENABLE clear");
+    reg_read(REG_IRQ, value);
+    check(value == 32'h1, "IRQ.DONE not set by the completion");
+    reg_write(REG_IRQ_ENABLE, 32'h1);
+    wait_cycles(2);
+    check(irq === 1'b1, "irq low with IRQ.DONE and IRQ_ENABLE set");
+    reg_write(REG_IRQ, 32'h1);
+    wait_cycles(2);
+    check(irq === 1'b0, "irq high after the W1C of IRQ.DONE");
+  endtask
+
+  // ABORTED, TIMEOUT and CLEAR_STATUS
+  task automatic test_status_clear();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [APB_DATA_W-1:0] value;
+    reset_dut();
+    wait_occ_ready(400);
+
+    // TIMEOUT from a capture time-out too short for any domain
+    config_value = passing_config();
+    config_value.capture_timeout = 2;
+    configure(config_value);
+    start_run(config_value, result);
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == 0, $sformatf(
+          "CT 2 run ended %s source %0d, expected TIMEOUT from domain 0", result.name(),
+          status.timeout_source));
+    wait_occ_ready(2000);
+
+    // CLEAR_STATUS clears RESULT, TIMEOUT_SOURCE and IRQ.DONE
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    wait_cycles(32'(lbist_watchdog(config_value)) + 600);
+    session = 1'b0;
+    reg_read(REG_IRQ, value);
+    check(value == 32'h1, "IRQ.DONE not set by TIMEOUT");
+    expect_accept(OP_CLEAR_STATUS);
+    read_status(status);
+    reg_read(REG_IRQ, value);
+    check(status.result == RESULT_NONE && status.timeout_source == 0 && value == 0, $sformatf(
+          "after CLEAR_STATUS RESULT %s source %0d IRQ %0d", status.result.name(),
+          status.timeout_source, value));
+    check(irq === 1'b0, "irq high after CLEAR_STATUS");
+    note("CLEAR_STATUS cleared the status");
+  endtask
+
+  // Abort in the middle of a shift and of a capture
+  task automatic abort_at(input bit in_capture);
+    lbist_config_t config_value;
+    lbist_config_t check_config;
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    longint abort_cycle;
+    int rises;
+    config_value = long_config();
+    if (in_capture) begin
+      set_domain_period(1, 16 * clk_period + 7);
+      config_value.domain_mask = int'(ALL_DOMAINS);
+    end
+    configure(config_value);
+    reg_write(REG_IRQ, 32'h1);
+    monitor_clear++;
+    session = 1'b1;
+    rises = irq_rises;
+    expect_accept(OP_START_LBIST);
+    if (in_capture) begin
+      wait_scan_enable(1'b1, 4000);
+      wait_scan_enable(1'b0, 8000);
+      wait_capture_pulse(NUM_DOMAIN > 1 ? 1 : 0, 4000);
+    end else begin
+      wait_scan_enable(1'b1, 4000);
+      wait_scan_enable(1'b0, 8000);
+      wait_scan_enable(1'b1, 8000);
+      wait_cycles(100);
+      check(cut_scan_enable === 1'b1, "abort planned mid-shift fell outside the shift");
+    end
+    expect_accept(OP_ABORT);
+    abort_cycle = last_access_cycle;
+    wait_done(3 * config_value.capture_timeout + 16 + 200, result);
+    session = 1'b0;
+    check(result == RESULT_ABORTED, $sformatf("abort ended %s", result.name()));
+    check(last_done_cycle - abort_cycle <= 3 * config_value.capture_timeout + 16, $sformatf(
+          "ABORTED %0d cycles after the abort, bound %0d", last_done_cycle - abort_cycle,
+          3 * config_value.capture_timeout + 16));
+    note($sformatf("abort %s: ABORTED after %0d cycles",
+                   pick(in_capture, "mid-capture", "mid-shift"),
+                   last_done_cycle - abort_cycle));
+    check(irq_rises == rises + 1, "abort did not give exactly one interrupt");
+    expect_no_completion(4 * config_value.capture_timeout);
+    read_status(status);
+    check(!status.busy && status.mode == MODE_IDLE, "busy or not idle after ABORTED");
+    read_misr(misr);
+    note($sformatf("MISR after abort 0x%016h, captures %0d", misr, status.captures));
+    if (in_capture) set_domain_period(1, DOMAIN_PERIOD[1]);
+
+    // The next run passes
+    wait_occ_ready(2000);
+    check_config = passing_config();
+    run_lbist(check_config, RESULT_PASS, result, misr);
+  endtask
+
+  task automatic test_abort(input bit in_capture);
+    reset_dut();
+    wait_occ_ready(400);
+    abort_at(in_capture);
+  endtask
+
+  // Abort in the cycle in which the run would post its status. Domain clocks are whole
+  // multiples of clk, so a run started in the same cycle modulo their periods repeats exactly.
+  task automatic test_abort_last_cycle();
+    lbist_config_t config_value;
+    result_e result;
+    longint start_cycle;
+    longint offset;
+    longint period_cycles;
+    bit error;
+    int rises;
+    reset_dut();
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      set_domain_period(domain, (domain % 2 + 1) * clk_period);
+    period_cycles = 2;
+    wait_cycles(20);
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+
+    // Reference run
+    session = 1'b1;
+    start_cycle = (cycle / 64 + 2) * 64;
+    apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+    check(!error, "reference START rejected");
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    check(result == RESULT_PASS, $sformatf("reference run ended %s", result.name()));
+    offset = last_done_cycle - start_cycle;
+    note($sformatf("reference run posted %0d cycles after START", offset));
+
+    // ABORT in the last cycle: ABORTED
+    wait_cycles(200);
+    session = 1'b1;
+    rises = irq_rises;
+    start_cycle = (cycle / 64 + 2) * 64;
+    apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+    check(!error, "START rejected");
+    apb_write_at(start_cycle + offset, REG_CMD, command(OP_ABORT), error);
+    check(!error, "ABORT in the last cycle of the run rejected");
+    wait_done(3 * config_value.capture_timeout + 200, result);
+    session = 1'b0;
+    check(result == RESULT_ABORTED, $sformatf("ABORT in the last cycle gave %s", result.name()));
+    check(irq_rises == rises + 1, "ABORT in the last cycle did not give one interrupt");
+    expect_no_completion(4 * config_value.capture_timeout);
+    note($sformatf("ABORT in cycle %0d of the run: %s", offset, result.name()));
+
+    // ABORT one cycle later: NOT_ALLOWED and the run keeps PASS
+    wait_cycles(200);
+    session = 1'b1;
+    start_cycle = (cycle / 64 + 2) * 64;
+    apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+    check(!error, "START rejected");
+    apb_write_at(start_cycle + offset + 1, REG_CMD, command(OP_ABORT), error);
+    check(error, "ABORT after the completion accepted");
+    wait_done(200, result);
+    session = 1'b0;
+    check(result == RESULT_PASS, $sformatf("run with a late ABORT ended %s", result.name()));
+    begin
+      error_reg_t error_value;
+      read_error(error_value);
+      check(error_value.code == ERR_NOT_ALLOWED, $sformatf("late ABORT code %0d",
+                                                           error_value.code));
+    end
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      set_domain_period(domain, DOMAIN_PERIOD[domain]);
+    note("ABORT one cycle after the completion: NOT_ALLOWED");
+  endtask
+
+  // Core reset in mid-run and mid-TDR traffic, with an access in the first cycle after it
+  task automatic test_core_reset();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [APB_DATA_W-1:0] value;
+    logic [MISR_W-1:0] misr;
+    bit error;
+    int rises;
+    reset_dut();
+    wait_occ_ready(400);
+    for (int point = 0; point < 3; point++) begin
+      config_value = long_config();
+      configure(config_value);
+      reg_write(REG_IRQ, 32'h1);
+      session = 1'b1;
+      monitor_clear++;
+      expect_accept(OP_START_LBIST);
+      wait_scan_enable(1'b1, 4000);
+      if (point >= 1) wait_scan_enable(1'b0, 8000);
+      if (point == 2) wait_capture_pulse(0, 4000);
+      rises = irq_rises;
+
+      // APB and TDR traffic in flight when the reset hits
+      fork
+        if (BUILD_HAS_TDR) begin
+          logic [TDR_W-1:0] seen;
+          u_tdr.transfer(1'b1, REG_SEED_LO, 32'hDEAD_0000 | point, seen);
+        end
+      join_none
+      wait_cycles(3);
+      reset_with_access(1'b0, REG_STATUS, '0, value, error);
+      check(!error && value[0] == 1'b0 && value[6:4] == 0, $sformatf(
+            "STATUS 0x%08h in the first cycle after reset", value));
+      wait fork;
+      check(irq_rises == rises, "a core reset posted a completion");
+      check(lbist_done === 1'b0 && lbist_pass === 1'b0, "lbist_done or lbist_pass after reset");
+      check(cut_scan_enable === 1'b0 && test_mode === 1'b0, "scan enable or test mode after reset");
+      check(scan_out == '0, "scan_out not low after reset");
+      check_reset_values($sformatf("after a core reset at point %0d", point));
+      if (BUILD_HAS_TDR) begin
+        tdr_read(REG_ID, value, error);
+        check(!error && value == ID_VALUE, "TDR access after a core reset");
+      end
+      note($sformatf("core reset %s: registers at reset, no status",
+                     pick(point == 0, "mid-shift", pick(point == 1, "at capture", "mid-capture"))));
+      wait_occ_ready(400);
+      run_lbist(passing_config(), RESULT_PASS, result, misr);
+    end
+  endtask
+
+  // TDR reset alone during traffic: nothing that APB started is affected
+  task automatic test_tdr_reset();
+    lbist_config_t config_value;
+    result_e result;
+    logic [APB_DATA_W-1:0] value;
+    logic [TDR_W-1:0] seen;
+    logic [MISR_W-1:0] misr;
+    bit error;
+    reset_dut();
+    if (!BUILD_HAS_TDR) begin
+      note("no TDR in this build: TDR reset has nothing to reset");
+      return;
+    end
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    monitor_clear++;
+    expect_accept(OP_START_LBIST);
+    for (int offset = 0; offset < 48; offset += 5) begin
+      fork
+        u_tdr.transfer(1'b0, REG_STATUS, '0, seen);
+        begin
+          repeat (offset) @(posedge tck);
+          u_tdr.reset(2);
+        end
+      join
+      reg_read(REG_IRQ_ENABLE, value);
+      check(value == 32'h1, "APB register changed by a TDR reset");
+    end
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    check(result == RESULT_PASS, $sformatf("run across TDR resets ended %s", result.name()));
+    read_misr(misr);
+    check(misr == config_value.signature, "MISR differs after TDR resets");
+
+    // A scan in the first tck cycle after the reset
+    u_tdr.reset(3);
+    u_tdr.transfer(1'b0, REG_ID, '0, seen);
+    note($sformatf("first capture after TDR reset: READY %0b", seen[TDR_READY_BIT]));
+    u_tdr.idle(tdr_idle);
+    tdr_read(REG_BUILD, value, error);
+    check(!error && value == build_word(), "TDR read after a TDR reset");
+  endtask
+
+  // TDR reset at every tck offset after an Update-DR: done once or not at all
+  task automatic test_tdr_reset_handshake();
+    error_reg_t before_error;
+    error_reg_t after_error;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] old_value;
+    logic [TDR_W-1:0] seen;
+    bit error;
+    int done_count;
+    int dropped_count;
+    reset_dut();
+    if (!BUILD_HAS_TDR) begin
+      note("no TDR in this build");
+      return;
+    end
+    wait_occ_ready(400);
+    done_count = 0;
+    dropped_count = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        longint update_seen;
+        read_error(before_error);
+        reg_read(REG_SEED_LO, old_value);
+        reg_write(REG_SIGNATURE_HI, 32'h0BAD_F00D);
+        update_seen = u_tdr.update_time;
+        fork
+          begin
+            if (kind == 0) tdr_send(1'b1, REG_ID, 32'h1, seen);
+            else tdr_send(1'b1, REG_SEED_LO, old_value ^ 32'hFFFF_0000, seen);
+          end
+          begin
+            wait (u_tdr.update_time != update_seen);
+            repeat (offset) @(negedge tck);
+            u_tdr.reset(2);
+          end
+        join
+        wait_cycles(64);
+        read_error(after_error);
+        reg_read(REG_SEED_LO, value);
+        if (kind == 0) begin
+          check(after_error.count == before_error.count ||
+                after_error.count == before_error.count + 1, $sformatf(
+                "TDR reset %0d tck after a rejected write: ERROR count %0d to %0d", offset,
+                before_error.count, after_error.count));
+          if (after_error.count == before_error.count + 1) begin
+            done_count++;
+            check(after_error.code == ERR_BAD_ACCESS && after_error.source == SRC_TDR,
+                  "rejection recorded with the wrong code or source");
+          end else begin
+            dropped_count++;
+          end
+        end else begin
+          check(value == old_value || value == (old_value ^ 32'hFFFF_0000), $sformatf(
+                "SEED_LO 0x%08h after a TDR reset, neither old nor new", value));
+          check(after_error.count == before_error.count, "write counted as a rejection");
+        end
+        reg_read(REG_SIGNATURE_HI, value);
+        check(value == 32'h0BAD_F00D, "a TDR reset changed another register");
+        tdr_read(REG_ID, value, error);
+        check(!error && value == ID_VALUE, "TDR access after a handshake reset");
+      end
+    end
+    note($sformatf("TDR reset mid-handshake: %0d done once, %0d dropped", done_count,
+                   dropped_count));
+  endtask
+
+  // A domain clock stopped mid-capture, then restarted
+  task automatic stopped_domain(input int domain, input bit mid_train, input bit level);
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    int pattern[$];
+    config_value = passing_config();
+    config_value.capture_timeout = 128;
+    configure(config_value);
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    monitor_clear++;
+    expect_accept(OP_START_LBIST);
+    wait_scan_enable(1'b1, 4000);
+    wait_scan_enable(1'b0, 8000);
+    if (mid_train) wait_capture_pulse(domain, 4000);
+    stop_domain(domain, level);
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == domain, $sformatf(
+          "domain %0d stopped: %s source %0d", domain, result.name(), status.timeout_source));
+    note($sformatf("domain %0d stopped %s %s: %s source %0d", domain,
+                   pick(level, "high", "low"),
+                   pick(mid_train, "after its first pulse", "before its request"), result.name(),
+                   status.timeout_source));
+    wait_cycles(300);
+
+    // Restart: the OCC returns to functional pass-through with no late pulse
+    fork
+      start_domain(domain);
+      begin
+        pattern = {};
+        repeat (16) begin
+          @(posedge dom_clk[domain]);
+          #1 pattern.push_back(cut_clk[domain] === 1'b1);
+        end
+      end
+    join
+    begin
+      bit seen_pulse;
+      bit late;
+      seen_pulse = 1'b0;
+      late = 1'b0;
+      foreach (pattern[index]) begin
+        if (pattern[index]) seen_pulse = 1'b1;
+        else if (seen_pulse) late = 1'b1;
+      end
+      check(!late, $sformatf("late pulse on cut_clk[%0d] after restart: %p", domain, pattern));
+      check(pattern[15] == 1, "cut_clk does not follow dom_clk after restart");
+    end
+    wait_occ_ready(2000);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
+  endtask
+
+  task automatic test_domain_stop();
+    reset_dut();
+    wait_occ_ready(400);
+    for (int round = 0; round < 3; round++)
+      stopped_domain(round == 0 ? NUM_DOMAIN - 1 : 2 - round, round > 0, round == 2);
+  endtask
+
+  // One domain at 1/16 of clk, at a run and at test-mode entry
+  task automatic test_slow_domain();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    longint start;
+    reset_dut();
+    set_domain_period(NUM_DOMAIN - 1, 16 * clk_period);
+    wait_occ_ready(1000);
+    for (int pulses = 1; pulses <= 2; pulses++) begin
+      config_value = default_config();
+      config_value.pulses = pulses;
+      config_value.pattern_count = 3;
+      config_value.signature = expected_signature(config_value);
+      start = cycle;
+      run_lbist(config_value, RESULT_PASS, result, misr);
+      if (pulses == 2)
+        check(clock_report[NUM_DOMAIN-1].last_spacing == 16 * clk_period, $sformatf(
+              "slow domain launch to capture %0d ps", clock_report[NUM_DOMAIN-1].last_spacing));
+      note($sformatf("slow domain, %0d pulses: %s in %0d cycles (W %0d)", pulses, result.name(),
+                     cycle - start, lbist_watchdog(config_value)));
+    end
+    set_domain_period(NUM_DOMAIN - 1, DOMAIN_PERIOD[NUM_DOMAIN-1]);
+  endtask
+
+  task automatic test_slow_entry();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    reset_dut();
+    wait_occ_ready(400);
+    for (int domain = 0; domain < NUM_DOMAIN; domain++) begin
+      set_domain_period(domain, 16 * clk_period + 13 * domain);
+      config_value = passing_config();
+      config_value.settle = 0;
+      run_lbist(config_value, RESULT_PASS, result, misr);
+      set_domain_period(domain, DOMAIN_PERIOD[domain]);
+      wait_occ_ready(1000);
+    end
+    note("slow domain at test-mode entry: no functional pulse in a shift");
+  endtask
+
+  // Power-on program from the ties
+  task automatic set_ties(input lbist_config_t config_value);
+    autostart = 1'b1;
+    por_shift_len = config_value.shift_len;
+    por_pattern_count = config_value.pattern_count;
+    por_capture_timeout = config_value.capture_timeout;
+    por_seed = config_value.seed;
+    por_signature = config_value.signature;
+    por_chain_mask = config_value.chain_mask[NUM_CHAIN-1:0];
+    por_domain_mask = config_value.domain_mask[NUM_DOMAIN-1:0];
+    por_divider = config_value.divider;
+    por_settle = config_value.settle;
+    expected_pulses = 2;
+  endtask
+
+  task automatic wait_poweron(input lbist_config_t config_value, input bit pass);
+    logic [APB_DATA_W-1:0] value;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    longint start;
+    start = cycle;
+    session = 1'b1;
+    while (lbist_done !== 1'b1 && cycle - start < lbist_watchdog(config_value) + 400) begin
+      @(posedge clk);
+      if (lbist_pass !== 1'b0 && lbist_done !== 1'b1) begin
+        fail("lbist_pass high before lbist_done");
+        break;
+      end
+    end
+    session = 1'b0;
+    check(lbist_done === 1'b1, "lbist_done not raised by the power-on run");
+    check(lbist_pass === pass, $sformatf("lbist_pass %0b, expected %0b", lbist_pass, pass));
+    reg_read(REG_POWERON, value);
+    check(value == {29'b0, pass, 2'b11}, $sformatf("POWERON 0x%08h", value));
+    read_status(status);
+    check(status.result == (pass ? RESULT_PASS : RESULT_FAIL) && !status.busy, $sformatf(
+          "power-on run ended %s", status.result.name()));
+    read_misr(misr);
+    check(misr == expected_signature(config_value), $sformatf(
+          "power-on MISR 0x%016h, model 0x%016h", misr, expected_signature(config_value)));
+    check(!$isunknown(cut_clk), "cut_clk unknown after the power-on run");
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      check(clock_report[domain].capture_trains == config_value.pattern_count, $sformatf(
+            "domain %0d saw %0d power-on captures", domain,
+            clock_report[domain].capture_trains));
+    note($sformatf("power-on run: lbist_done %0b lbist_pass %0b after %0d cycles", lbist_done,
+                   lbist_pass, cycle - start));
+  endtask
+
+  function automatic lbist_config_t poweron_config();
+    lbist_config_t config_value;
+    config_value = default_config();
+    config_value.pulses = 2;
+    config_value.capture_timeout = 256;
+    config_value.signature = expected_signature(config_value);
+    return config_value;
+  endfunction
+
+  task automatic test_autostart(input bit pass);
+    lbist_config_t config_value;
+    #1;
+    config_value = poweron_config();
+    set_ties(config_value);
+    if (!pass) por_signature = ~config_value.signature;
+    monitor_clear++;
+    reset_dut();
+    check(lbist_done === 1'b0, "lbist_done high at the start of the power-on run");
+    wait_poweron(config_value, pass);
+
+    // Held until the next core reset, which runs the program again
+    wait_cycles(500);
+    check(lbist_done === 1'b1 && lbist_pass === pass, "lbist_done or lbist_pass did not hold");
+    monitor_clear++;
+    reset_dut();
+    check(lbist_done === 1'b0 && lbist_pass === 1'b0, "lbist_done or lbist_pass after reset");
+    wait_poweron(config_value, pass);
+  endtask
+
+  // A power-on program that fails a check ends with ERROR
+  task automatic test_autostart_error();
+    lbist_config_t config_value;
+    logic [APB_DATA_W-1:0] value;
+    error_reg_t error_value;
+    status_t status;
+    #1;
+    config_value = poweron_config();
+    set_ties(config_value);
+    por_divider = 3;
+    reset_dut();
+    wait_cycles(64);
+    check(lbist_done === 1'b1 && lbist_pass === 1'b0, $sformatf(
+          "power-on program with D 3: lbist_done %0b lbist_pass %0b", lbist_done, lbist_pass));
+    read_status(status);
+    check(status.result == RESULT_ERROR && !status.busy, $sformatf(
+          "power-on program with D 3 ended %s", status.result.name()));
+    read_error(error_value);
+    check(error_value.code == ERR_DIVIDER && error_value.source == SRC_POWERON &&
+          error_value.count == 1, $sformatf("ERROR code %0d source %0d count %0d",
+                                           error_value.code, error_value.source,
+                                           error_value.count));
+    reg_read(REG_IRQ, value);
+    check(value == 32'h1, "IRQ.DONE not set by the power-on ERROR");
+    note("power-on program with D 3: ERROR, code DIVIDER from the power-on source");
+  endtask
+
+  // L1: power-up with scan_clk stopped, low and then high
+  task automatic test_poweron_scan_stopped();
+    lbist_config_t config_value;
+    #1;
+    config_value = poweron_config();
+    set_ties(config_value);
+    check(scan_clk === 1'b0, "scan_clk not stopped low at power-up");
+    monitor_clear++;
+    reset_dut();
+    wait_poweron(config_value, 1'b1);
+    u_tester.stop_clock(1'b1);
+    monitor_clear++;
+    reset_dut();
+    wait_poweron(config_value, 1'b1);
+    u_tester.stop_clock(1'b0);
+    note("power-on run with scan_clk stopped low and high: PASS");
+  endtask
+
+  // Commands in the first cycle of the power-on run
+  task automatic test_autostart_first_cycle();
+    lbist_config_t config_value;
+    logic [APB_DATA_W-1:0] value;
+    error_reg_t error_value;
+    status_t status;
+    result_e result;
+    bit error;
+    #1;
+    config_value = poweron_config();
+    set_ties(config_value);
+    monitor_clear++;
+    reset_dut();
+    wait_poweron(config_value, 1'b1);
+
+    // START in the first cycle: BUSY
+    monitor_clear++;
+    reset_with_access(1'b1, REG_CMD, command(OP_START_LBIST), value, error);
+    check(error, "START in the first power-on cycle accepted");
+    read_error(error_value);
+    check(error_value.code == ERR_BUSY, $sformatf("START in the first cycle: code %0d",
+                                                  error_value.code));
+    wait_poweron(config_value, 1'b1);
+
+    // ABORT in the first cycle: ABORTED, lbist_done without lbist_pass
+    reset_with_access(1'b1, REG_CMD, command(OP_ABORT), value, error);
+    check(!error, "ABORT in the first power-on cycle rejected");
+    wait_cycles(3 * config_value.capture_timeout + 16);
+    check(lbist_done === 1'b1 && lbist_pass === 1'b0, "aborted power-on run: done or pass wrong");
+    read_status(status);
+    check(status.result == RESULT_ABORTED, $sformatf("aborted power-on run ended %s",
+                                                     status.result.name()));
+    note("first-cycle START rejected BUSY, first-cycle ABORT ended the run ABORTED");
+  endtask
+
+  // L1: core reset in compression mode with scan_clk stopped high or low
+  task automatic reset_in_tester(input bit level);
+    lbist_config_t config_value;
+    channel_word_t init_words[$];
+    channel_word_t chain_words[$];
+    output_word_t seen[$];
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    config_value = passing_config();
+    configure(config_value);
+    enter_tester(1'b0, RESULT_PASS, result);
+    init_words = {};
+    chain_words = {};
+    repeat (INIT_LEN) init_words.push_back(channel_word_t'($urandom()));
+    repeat (3) chain_words.push_back(channel_word_t'($urandom()));
+    compression_phase(1'b0, '0, init_words, chain_words, seen);
+    u_tester.drive(1'b1, '0);
+    u_tester.stop_clock(level);
+    wait_cycles(4);
+    core_reset_assert();
+    session = 1'b0;
+    wait_cycles(8);
+    core_reset_release();
+    wait_cycles(40);
+    read_status(status);
+    check(status.mode == MODE_IDLE && !status.codec_scan && !status.busy, $sformatf(
+          "after reset in a session: MODE %s CODEC_SCAN %0b", status.mode.name(),
+          status.codec_scan));
+    check(test_mode === 1'b0 && scan_out == '0, "test_mode or scan_out after reset");
+    check(!$isunknown(cut_clk), "cut_clk unknown after reset");
+    wait_occ_ready(400);
+    u_tester.drive(1'b0, '0);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
+    note($sformatf("core reset in compression with scan_clk stopped %s: LBIST then PASS",
+                   pick(level, "high", "low")));
+    u_tester.stop_clock(1'b0);
+  endtask
+
+  task automatic test_reset_tester(input bit level);
+    reset_dut();
+    wait_occ_ready(400);
+    reset_in_tester(level);
+  endtask
+
+  // L5: scan_en low for one scan_clk cycle in the middle of a shift
+  task automatic scan_en_drop(input bit bypass);
+    lbist_config_t config_value;
+    channel_word_t init_words[$];
+    channel_word_t chain_words[$];
+    output_word_t seen[$];
+    output_word_t value;
+    result_e result;
+    status_t status;
+    int trains_before[NUM_DOMAIN];
+    int trains_after;
+    int requested;
+    config_value = passing_config();
+    config_value.settle = 0;
+    config_value.shift_len = 16;
+    configure(config_value);
+    set_domain_period(0, 16 * clk_period + 5);
+    wait_occ_ready(1000);
+    enter_tester(bypass, RESULT_PASS, result);
+
+    // One clean shift and capture
+    init_words = {};
+    chain_words = {};
+    repeat (INIT_LEN) init_words.push_back(channel_word_t'($urandom()));
+    repeat (config_value.shift_len) chain_words.push_back(channel_word_t'($urandom()));
+    if (bypass) bypass_phase(chain_words, seen);
+    else compression_phase(1'b0, '0, init_words, chain_words, seen);
+    tester_capture(1'b0);
+    read_status(status);
+    check(!status.tester_protocol, "TESTER_PROTOCOL after a clean capture");
+    for (int domain = 0; domain < NUM_DOMAIN; domain++) begin
+      check(clock_report[domain].capture_trains == 1, $sformatf(
+            "domain %0d saw %0d captures after one tester capture", domain,
+            clock_report[domain].capture_trains));
+      trains_before[domain] = clock_report[domain].capture_trains;
+    end
+
+    // Shift again and drop scan_en for one cycle; keep shifting through the capture
+    if (!bypass) foreach (init_words[index]) u_tester.clock_edge(1'b1, init_words[index], value);
+    repeat (4) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
+    u_tester.clock_edge(1'b0, '0, value);
+
+    // From the cycle the controller sees scan_en low to the last pulse of the capture that
+    // was in progress, no chain may shift
+    fork
+      begin
+        int pulses_before;
+        longint start;
+        pulses_before = clock_report[0].dom_pulses;
+        wait_cycles(4);
+        capture_window = 1'b1;
+        start = cycle;
+        while (clock_report[0].dom_pulses < pulses_before + config_value.pulses &&
+               cycle - start < 2 * config_value.capture_timeout)
+          @(posedge clk);
+        capture_window = 1'b0;
+        note($sformatf("capture of domain 0 gave %0d pulses while the tester shifted",
+                       clock_report[0].dom_pulses - pulses_before));
+      end
+    join_none
+    repeat (INIT_LEN + 200) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
+    wait fork;
+    wait_cycles(2 * NUM_DOMAIN * config_value.capture_timeout + 100);
+    read_status(status);
+    check(status.tester_protocol, "TESTER_PROTOCOL not set by a one-cycle scan_en drop");
+    requested = 0;
+    for (int domain = 0; domain < NUM_DOMAIN; domain++) begin
+      trains_after = clock_report[domain].capture_trains - trains_before[domain];
+      if (trains_after > 0) requested = domain + 1;
+      check(trains_after <= 1, $sformatf("domain %0d captured %0d times on one drop", domain,
+                                         trains_after));
+    end
+    check(requested < NUM_DOMAIN, "every domain captured although scan_en rose mid-capture");
+    note($sformatf("%s: scan_en dropped one cycle, %0d domains captured, TESTER_PROTOCOL set",
+                   pick(bypass, "bypass", "compression"), requested));
+
+    // A clean capture after the error, then EXIT ends with ERROR
+    tester_capture(1'b0);
+    exit_tester(RESULT_ERROR, result);
+    set_domain_period(0, DOMAIN_PERIOD[0]);
+  endtask
+
+  task automatic test_scan_en_drop(input bit bypass);
+    reset_dut();
+    wait_occ_ready(400);
+    scan_en_drop(bypass);
+  endtask
+
+  // Clock switch time-out with scan_clk stopped, on entry and on exit
+  task automatic test_switch_timeout();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    longint accepted;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+
+    // Entry with scan_clk stopped
+    reg_write(REG_IRQ, 32'h1);
+    session = 1'b1;
+    expect_accept(OP_ENTER_COMPRESSION);
+    accepted = last_access_cycle - 2;
+    wait_done(SWITCH_TIMEOUT + 200, result);
+    session = 1'b0;
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == SOURCE_SWITCH, $sformatf(
+          "entry with scan_clk stopped: %s source %0d", result.name(), status.timeout_source));
+    check(status.mode == MODE_IDLE && !status.codec_scan, "not idle on clk after the time-out");
+    check(last_done_cycle - accepted <= SWITCH_TIMEOUT + 64, $sformatf(
+          "switch time-out after %0d cycles", last_done_cycle - accepted));
+    note($sformatf("entry switch timed out after %0d cycles", last_done_cycle - accepted));
+    wait_occ_ready(400);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
+
+    // Exit with scan_clk stopped: the session stays
+    configure(config_value);
+    enter_tester(1'b0, RESULT_PASS, result);
+    reg_write(REG_IRQ, 32'h1);
+    expect_accept(OP_EXIT_TESTER);
+    wait_done(SWITCH_TIMEOUT + 200, result);
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == SOURCE_SWITCH, $sformatf(
+          "exit with scan_clk stopped: %s source %0d", result.name(), status.timeout_source));
+    check(status.mode == MODE_COMPRESSION && status.codec_scan, $sformatf(
+          "session left after the exit time-out: MODE %s", status.mode.name()));
+    exit_tester(RESULT_PASS, result);
+    note("exit switch timed out, the session stayed, the next exit passed");
+  endtask
+
+  // The run watchdog against legal runs whose capture waits come close to CT
+  task automatic test_watchdog();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    longint start;
+    int unsigned timeout;
+    bit passed;
+    reset_dut();
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      set_domain_period(domain, 16 * clk_period + 11 * domain);
+    wait_occ_settled(2000);
+    passed = 1'b0;
+    for (timeout = 40; timeout < 400 && !passed; timeout += 8) begin
+      config_value = default_config();
+      config_value.capture_timeout = timeout;
+      config_value.pattern_count = 4;
+      config_value.signature = expected_signature(config_value);
+      configure(config_value);
+      reg_write(REG_IRQ, 32'h1);
+      read_status(status);
+      note($sformatf("CT %0d: OCC_READY %0b OCC_TEST %0b RESULT %s", timeout, status.occ_ready,
+                     status.occ_test, status.result.name()));
+      session = 1'b1;
+      monitor_clear++;
+      expect_accept(OP_START_LBIST);
+      start = last_access_cycle - 2;
+      wait_done(lbist_watchdog(config_value) + 400, result);
+      session = 1'b0;
+      read_status(status);
+      check(!(result == RESULT_TIMEOUT && status.timeout_source == SOURCE_WATCHDOG), $sformatf(
+            "CT %0d: the watchdog ended a run after %0d cycles, W %0d", timeout,
+            last_done_cycle - start, lbist_watchdog(config_value)));
+      if (result == RESULT_PASS) begin
+        passed = 1'b1;
+        check(last_done_cycle - start <= lbist_watchdog(config_value), $sformatf(
+              "run of %0d cycles above W %0d", last_done_cycle - start,
+              lbist_watchdog(config_value)));
+        note($sformatf("tightest passing CT %0d: run %0d cycles, W %0d", timeout,
+                       last_done_cycle - start, lbist_watchdog(config_value)));
+      end else begin
+        wait_occ_settled(4000);
+      end
+    end
+    check(passed, "no capture time-out below 400 let a run pass");
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      set_domain_period(domain, DOMAIN_PERIOD[domain]);
   endtask
 
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "lbist_smoke": test_smoke();
+      "lbist_register_reset": test_register_reset();
+      "lbist_register_access": test_register_access();
+      "lbist_register_lock": test_register_lock();
+      "lbist_bad_commands": test_bad_commands();
+      "lbist_status_pass_fail": test_status_pass_fail();
+      "lbist_status_clear": test_status_clear();
+      "lbist_abort_shift", "lbist_abort_capture": test_abort(name == "lbist_abort_capture");
+      "lbist_abort_last_cycle": test_abort_last_cycle();
+      "lbist_core_reset": test_core_reset();
+      "lbist_tdr_reset": test_tdr_reset();
+      "lbist_tdr_reset_handshake": test_tdr_reset_handshake();
+      "lbist_domain_stop": test_domain_stop();
+      "lbist_slow_domain": test_slow_domain();
+      "lbist_slow_entry": test_slow_entry();
+      "lbist_autostart_pass", "lbist_autostart_fail":
+      test_autostart(name == "lbist_autostart_pass");
+      "lbist_autostart_first_cycle": test_autostart_first_cycle();
+      "lbist_autostart_error": test_autostart_error();
+      "lbist_poweron_scan_stopped": test_poweron_scan_stopped();
+      "lbist_reset_tester_scan_low", "lbist_reset_tester_scan_high":
+      test_reset_tester(name == "lbist_reset_tester_scan_high");
+      "lbist_scan_en_drop_compression", "lbist_scan_en_drop_bypass":
+      test_scan_en_drop(name == "lbist_scan_en_drop_bypass");
+      "lbist_switch_timeout": test_switch_timeout();
+      "lbist_watchdog": test_watchdog();
       default: found = 1'b0;
     endcase
   endtask
