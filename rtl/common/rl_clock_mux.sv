@@ -14,8 +14,9 @@ module rl_clock_mux #(
 
   // A wrapper, so that synthesis and STA see one known clock-switch structure on the clock path.
   // The enable flops reset without a clock because either clock may be stopped when the reset
-  // arrives, which makes them the one exception to synchronous reset; reset selects clk0.
-  // rst_n and select must be synchronous to clk0.
+  // arrives, which makes them the one exception to synchronous reset. Reset clears both sides at
+  // once, so the output stays low, and clk0 is selected on its own falling edge after the release,
+  // so the output carries only whole pulses. rst_n and select must be synchronous to clk0.
   logic reset0_n;
   logic reset1_n;
   logic keep1_q;
@@ -58,7 +59,7 @@ module rl_clock_mux #(
   // Enable chains on the falling edges, each waiting for the other side to be off
   always_ff @(negedge clk0 or negedge reset0_n) begin
     if (!reset0_n) begin
-      enable0_q <= '1;
+      enable0_q <= '0;
     end else begin
       enable0_q <= {enable0_q[STAGES-2:0], !select && !enable1_q[STAGES-1]};
     end

@@ -68,7 +68,6 @@ module rl_lbist_ctrl
   logic [SOURCE_W-1:0] source_q, source_d;
   logic tester_protocol_q, tester_protocol_d;
   logic tester_timeout_q, tester_timeout_d;
-  logic session_error_q, session_error_d;
   logic [PATTERN_W-1:0] captures_q, captures_d;
 
   // Completion in this cycle
@@ -117,6 +116,7 @@ module rl_lbist_ctrl
   logic shift_last;
   logic [PATTERN_W-1:0] last_phase;
   logic tester_mode;
+  logic exit_pending;
 
   // Codec clock mux and reset
   rl_clock_mux u_codec_clk_mux (
@@ -244,14 +244,17 @@ module rl_lbist_ctrl
   assign tester_mode = mode_q == MODE_COMPRESSION || mode_q == MODE_BYPASS;
 
   // Request no more domains after the handshake in progress
+  assign exit_pending = busy_q && command_q == OP_EXIT_TESTER;
   assign capture_cancel = (state_q == ST_CAPTURE && stop) ||
-      (state_q == ST_TESTER_CAPTURE && scan_en_sync);
+      (state_q == ST_TESTER_CAPTURE && (scan_en_sync || exit_pending));
 
   // Result of a command that leaves test mode normally
   always_comb begin
     unique case (command_q)
       OP_START_LBIST: final_result = verdict_q;
-      OP_EXIT_TESTER: final_result = session_error_q ? RESULT_ERROR : RESULT_PASS;
+      OP_EXIT_TESTER: begin
+        final_result = tester_protocol_q || tester_timeout_q ? RESULT_ERROR : RESULT_PASS;
+      end
       default: final_result = RESULT_PASS;
     endcase
   end
@@ -277,7 +280,6 @@ module rl_lbist_ctrl
     captures_d = captures_q;
     tester_protocol_d = tester_protocol_q && !cmd.clear_status;
     tester_timeout_d = tester_timeout_q && !cmd.clear_status;
-    session_error_d = session_error_q;
     capture_start = 1'b0;
     capture_withdraw = 1'b0;
     post = 1'b0;
@@ -314,23 +316,18 @@ module rl_lbist_ctrl
           end else begin
             state_d = ST_TESTER_SETTLE;
           end
+        end else if (tester_mode && !scan_en_sync) begin
+          permit_d = 1'b1;
         end
       end
 
-      // Codec clock switch, which runs to its end even when aborted
+      // Codec clock switch. ENTER and EXIT run to their end when aborted.
       ST_SWITCH: begin
         if (select_q ? on_scan_clk : on_clk) begin
           count_d = '0;
           if (select_q) begin
-            if (stop) begin
-              post = 1'b1;
-              post_result = RESULT_ABORTED;
-              mode_d = command_q == OP_ENTER_BYPASS ? MODE_BYPASS : MODE_COMPRESSION;
-              permit_d = 1'b1;
-            end else begin
-              state_d = ST_ENTER;
-              occ_test_d = 1'b1;
-            end
+            state_d = ST_ENTER;
+            occ_test_d = 1'b1;
           end else begin
             state_d = ST_LEAVE;
             mode_d = MODE_IDLE;
@@ -351,17 +348,17 @@ module rl_lbist_ctrl
 
       // Test-mode entry at every OCC
       ST_ENTER: begin
-        if (stop) begin
+        if (stop && command_q == OP_START_LBIST) begin
           state_d = ST_LEAVE;
           occ_test_d = 1'b0;
           count_d = '0;
-        end else if (all_test) begin
+        end else if (all_test && (on_clk || command_q != OP_START_LBIST)) begin
           count_d = '0;
           if (command_q == OP_START_LBIST) begin
             state_d = ST_SEED;
           end else begin
             post = 1'b1;
-            post_result = RESULT_PASS;
+            post_result = abort_q ? RESULT_ABORTED : RESULT_PASS;
             mode_d = command_q == OP_ENTER_BYPASS ? MODE_BYPASS : MODE_COMPRESSION;
             permit_d = 1'b1;
           end
@@ -370,7 +367,7 @@ module rl_lbist_ctrl
           occ_test_d = 1'b0;
           count_d = '0;
           timeout_d = 1'b1;
-          pending_source_d = missing_test;
+          pending_source_d = all_test ? SOURCE_SWITCH : missing_test;
         end
       end
 
@@ -478,23 +475,18 @@ module rl_lbist_ctrl
             pending_source_d = missing_functional;
             post_source = missing_functional;
           end
-          if (command_q inside {OP_ENTER_COMPRESSION, OP_ENTER_BYPASS} && timeout_q) begin
+          if (command_q inside {OP_ENTER_COMPRESSION, OP_ENTER_BYPASS}) begin
             state_d  = ST_SWITCH_BACK;
             select_d = 1'b0;
           end else begin
-            post = 1'b1;
+            post   = 1'b1;
+            mode_d = MODE_IDLE;
             if (timeout_q || !all_functional) begin
               post_result = RESULT_TIMEOUT;
             end else if (abort_q) begin
               post_result = RESULT_ABORTED;
             end else begin
               post_result = final_result;
-            end
-            if (command_q inside {OP_ENTER_COMPRESSION, OP_ENTER_BYPASS}) begin
-              mode_d   = command_q == OP_ENTER_BYPASS ? MODE_BYPASS : MODE_COMPRESSION;
-              permit_d = 1'b1;
-            end else begin
-              mode_d = MODE_IDLE;
             end
           end
         end
@@ -512,9 +504,9 @@ module rl_lbist_ctrl
       ST_TESTER_SETTLE: begin
         if (scan_en_sync) begin
           tester_protocol_d = 1'b1;
-          session_error_d = 1'b1;
           state_d = ST_IDLE;
-          permit_d = 1'b1;
+        end else if (exit_pending) begin
+          state_d = ST_IDLE;
         end else if (settle_last) begin
           state_d = ST_TESTER_CAPTURE;
           capture_start = 1'b1;
@@ -525,17 +517,15 @@ module rl_lbist_ctrl
         count_d = '0;
         if (scan_en_sync) begin
           tester_protocol_d = 1'b1;
-          session_error_d   = 1'b1;
         end
         if (capture_timed_out) begin
           tester_timeout_d = 1'b1;
-          session_error_d = 1'b1;
           state_d = ST_IDLE;
-          permit_d = 1'b1;
+          permit_d = !scan_en_sync;
         end else if (capture_finished) begin
           captures_d = captures_q + 1'b1;
           state_d = ST_IDLE;
-          permit_d = 1'b1;
+          permit_d = !scan_en_sync;
         end
       end
 
@@ -590,7 +580,6 @@ module rl_lbist_ctrl
           captures_d = '0;
           tester_protocol_d = 1'b0;
           tester_timeout_d = 1'b0;
-          session_error_d = 1'b0;
         end
         default: ;
       endcase
@@ -638,7 +627,6 @@ module rl_lbist_ctrl
       source_q <= '0;
       tester_protocol_q <= 1'b0;
       tester_timeout_q <= 1'b0;
-      session_error_q <= 1'b0;
       captures_q <= '0;
       complete_q <= 1'b0;
     end else begin
@@ -662,7 +650,6 @@ module rl_lbist_ctrl
       source_q <= source_d;
       tester_protocol_q <= tester_protocol_d;
       tester_timeout_q <= tester_timeout_d;
-      session_error_q <= session_error_d;
       captures_q <= captures_d;
       complete_q <= post;
     end
