@@ -32,9 +32,9 @@ module rl_lbist_prpg
   localparam int NUM_PATH = IO_PATH < NUM_CHAIN ? IO_PATH : NUM_CHAIN;
   localparam int COUNT_W = SHIFT_W;
 
-  // PRPG bits that one channel feeds
+  // PRPG bit that one channel feeds
   function automatic logic [PRPG_W-1:0] inject_mask(input int channel);
-    return (PRPG_W'(1) << inject_first(channel)) | (PRPG_W'(1) << inject_second(channel));
+    return PRPG_W'(1) << inject_position(channel, NUM_SCAN_IN);
   endfunction
 
   logic lbist;
