@@ -1,0 +1,2 @@
+rtl/lbist/checkers/rl_lbist_access_checker.sv
+rtl/lbist/checkers/rl_lbist_tdr_checker.sv
