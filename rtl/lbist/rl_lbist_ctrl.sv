@@ -68,6 +68,7 @@ module rl_lbist_ctrl
   logic [SOURCE_W-1:0] source_q, source_d;
   logic tester_protocol_q, tester_protocol_d;
   logic tester_timeout_q, tester_timeout_d;
+  logic permit_hold_q, permit_hold_d;
   logic [PATTERN_W-1:0] captures_q, captures_d;
 
   // Completion in this cycle
@@ -280,6 +281,7 @@ module rl_lbist_ctrl
     captures_d = captures_q;
     tester_protocol_d = tester_protocol_q && !cmd.clear_status;
     tester_timeout_d = tester_timeout_q && !cmd.clear_status;
+    permit_hold_d = permit_hold_q;
     capture_start = 1'b0;
     capture_withdraw = 1'b0;
     post = 1'b0;
@@ -316,7 +318,7 @@ module rl_lbist_ctrl
           end else begin
             state_d = ST_TESTER_SETTLE;
           end
-        end else if (tester_mode && !scan_en_sync) begin
+        end else if (tester_mode && !scan_en_sync && !permit_hold_q) begin
           permit_d = 1'b1;
         end
       end
@@ -341,7 +343,7 @@ module rl_lbist_ctrl
             select_d = 1'b0;
           end else begin
             select_d = 1'b1;
-            permit_d = 1'b1;
+            permit_d = !permit_hold_q;
           end
         end
       end
@@ -483,7 +485,7 @@ module rl_lbist_ctrl
             mode_d = MODE_IDLE;
             if (timeout_q || !all_functional) begin
               post_result = RESULT_TIMEOUT;
-            end else if (abort_q) begin
+            end else if (abort_q && (command_q == OP_START_LBIST || final_result == RESULT_PASS)) begin
               post_result = RESULT_ABORTED;
             end else begin
               post_result = final_result;
@@ -520,12 +522,12 @@ module rl_lbist_ctrl
         end
         if (capture_timed_out) begin
           tester_timeout_d = 1'b1;
+          permit_hold_d = 1'b1;
           state_d = ST_IDLE;
-          permit_d = !scan_en_sync;
         end else if (capture_finished) begin
           captures_d = captures_q + 1'b1;
           state_d = ST_IDLE;
-          permit_d = !scan_en_sync;
+          permit_d = !scan_en_sync && !permit_hold_q;
         end
       end
 
@@ -580,6 +582,7 @@ module rl_lbist_ctrl
           captures_d = '0;
           tester_protocol_d = 1'b0;
           tester_timeout_d = 1'b0;
+          permit_hold_d = 1'b0;
         end
         default: ;
       endcase
@@ -627,6 +630,7 @@ module rl_lbist_ctrl
       source_q <= '0;
       tester_protocol_q <= 1'b0;
       tester_timeout_q <= 1'b0;
+      permit_hold_q <= 1'b0;
       captures_q <= '0;
       complete_q <= 1'b0;
     end else begin
@@ -650,6 +654,7 @@ module rl_lbist_ctrl
       source_q <= source_d;
       tester_protocol_q <= tester_protocol_d;
       tester_timeout_q <= tester_timeout_d;
+      permit_hold_q <= permit_hold_d;
       captures_q <= captures_d;
       complete_q <= post;
     end

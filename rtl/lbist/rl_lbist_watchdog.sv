@@ -26,8 +26,9 @@ module rl_lbist_watchdog
   localparam int PHASE_OVERHEAD = 8;
   localparam int CAPTURE_OVERHEAD = 4;
   localparam int RUN_OVERHEAD = 64;
+  localparam int WAIT_OVERHEAD = 2;
 
-  // Products of W = (P + 1)(L x D + 2S + 8) + (2PN + 4) CT + 64, one multiplier bit a cycle
+  // Products of W = (P + 1)(L x D + 2S + 8) + (2PN + 4)(CT + 2) + 64, one multiplier bit a cycle
   typedef enum logic [2:0] {
     WD_IDLE     = 3'd0,
     WD_DOMAINS  = 3'd1,
@@ -98,12 +99,12 @@ module rl_lbist_watchdog
           if (step_last) begin
             state_q <= WD_CAPTURES;
             multiplicand_q <= (sum_next << 1) + WATCHDOG_W'(CAPTURE_OVERHEAD);
-            multiplier_q <= MULTIPLIER_W'(capture_timeout);
+            multiplier_q <= MULTIPLIER_W'(capture_timeout) + MULTIPLIER_W'(WAIT_OVERHEAD);
             sum_q <= WATCHDOG_W'(RUN_OVERHEAD);
           end
         end
 
-        // (2PN + 4) x CT + 64
+        // (2PN + 4) x (CT + 2) + 64
         WD_CAPTURES: begin
           multiplicand_q <= multiplicand_q << 1;
           multiplier_q <= multiplier_q >> 1;
