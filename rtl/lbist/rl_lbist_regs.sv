@@ -200,7 +200,6 @@ module rl_lbist_regs
   logic poweron_run_q;
   logic lbist_done_q;
   logic lbist_pass_q;
-  logic poweron_busy;
   logic poweron_cycle;
   logic poweron_start;
   logic poweron_error;
@@ -230,8 +229,7 @@ module rl_lbist_regs
   logic [CHAIN_MASK_W-1:0] chain_mask_read;
 
   // Power-on program in the first cycle after reset
-  assign poweron_busy  = !started_q && autostart;
-  assign poweron_cycle = rst_n && poweron_busy;
+  assign poweron_cycle = rst_n && !started_q && autostart;
   assign poweron_code  = start_code(poweron_cfg);
   assign poweron_start = poweron_cycle && (poweron_code == ERR_NONE);
   assign poweron_error = poweron_cycle && (poweron_code != ERR_NONE);
@@ -253,8 +251,9 @@ module rl_lbist_regs
     };
   end
 
-  // Busy and lock as software sees them
-  assign busy   = cmd.status.busy || poweron_busy;
+  // Busy and lock as software sees them. A read whose setup phase ends at a reset edge sees
+  // the reset value, so BUSY reads 1 from the second cycle.
+  assign busy   = cmd.status.busy || poweron_cycle;
   assign locked = busy || (cmd.status.mode != MODE_IDLE);
 
   // Classify the word
