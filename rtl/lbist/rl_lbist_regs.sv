@@ -200,6 +200,7 @@ module rl_lbist_regs
   logic poweron_run_q;
   logic lbist_done_q;
   logic lbist_pass_q;
+  logic poweron_busy;
   logic poweron_cycle;
   logic poweron_start;
   logic poweron_error;
@@ -229,7 +230,8 @@ module rl_lbist_regs
   logic [CHAIN_MASK_W-1:0] chain_mask_read;
 
   // Power-on program in the first cycle after reset
-  assign poweron_cycle = rst_n && !started_q && autostart;
+  assign poweron_busy  = !started_q && autostart;
+  assign poweron_cycle = rst_n && poweron_busy;
   assign poweron_code  = start_code(poweron_cfg);
   assign poweron_start = poweron_cycle && (poweron_code == ERR_NONE);
   assign poweron_error = poweron_cycle && (poweron_code != ERR_NONE);
@@ -251,9 +253,9 @@ module rl_lbist_regs
     };
   end
 
-  // Busy and lock as software sees them. A read whose setup phase ends at a reset edge sees
-  // the reset value, so BUSY reads 1 from the second cycle.
-  assign busy   = cmd.status.busy || poweron_cycle;
+  // Busy and lock as software sees them. The power-on term is not gated by the reset, so a
+  // read whose setup phase ends at the last reset edge already sees BUSY.
+  assign busy   = cmd.status.busy || poweron_busy;
   assign locked = busy || (cmd.status.mode != MODE_IDLE);
 
   // Classify the word
