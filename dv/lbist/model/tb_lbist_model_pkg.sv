@@ -36,11 +36,6 @@ package tb_lbist_model_pkg;
   localparam int SESSION_COMPRESSION = 1;
   localparam int SESSION_BYPASS = 2;
 
-  // Injector offsets of channel k: bits (4k + 2) mod 64 and (4k + 33) mod 64
-  localparam int INJECT_STEP = 4;
-  localparam int INJECT_LOW = 2;
-  localparam int INJECT_HIGH = 33;
-
   // Phase-shifter taps, three PRPG bits per chain
   localparam int PS_TAPS[CHAIN_LIMIT][3] = '{
       '{45, 52, 54},
@@ -317,7 +312,7 @@ package tb_lbist_model_pkg;
   endfunction
 
   // One PRPG step: x^64 + x^61 + x^34 + x^9 + 1, Galois form
-  function automatic word_t prpg_step(word_t state);
+  function automatic word_t prpg_next(word_t state);
     word_t next;
     next[0] = state[63];
     for (int b = 1; b < PRPG_BITS; b++) next[b] = state[b-1];
@@ -328,7 +323,7 @@ package tb_lbist_model_pkg;
   endfunction
 
   // One MISR step: x^64 + x^4 + x^3 + x + 1, Galois form
-  function automatic word_t misr_step(word_t state, word_t data);
+  function automatic word_t misr_next(word_t state, word_t data);
     word_t next;
     next[0] = state[63] ^ data[0];
     for (int b = 1; b < MISR_BITS; b++) next[b] = state[b-1] ^ data[b];
@@ -339,7 +334,7 @@ package tb_lbist_model_pkg;
   endfunction
 
   // Unknown bits after one MISR step
-  function automatic word_t misr_step_unknown(word_t unknown, word_t data_unknown);
+  function automatic word_t misr_next_unknown(word_t unknown, word_t data_unknown);
     word_t next;
     next[0] = unknown[63] | data_unknown[0];
     for (int b = 1; b < MISR_BITS; b++) next[b] = unknown[b-1] | data_unknown[b];
@@ -354,21 +349,15 @@ package tb_lbist_model_pkg;
     return state[PS_TAPS[chain][0]] ^ state[PS_TAPS[chain][1]] ^ state[PS_TAPS[chain][2]];
   endfunction
 
-  function automatic int inject_low(int channel);
-    return (INJECT_STEP * channel + INJECT_LOW) % PRPG_BITS;
-  endfunction
-
-  function automatic int inject_high(int channel);
-    return (INJECT_STEP * channel + INJECT_HIGH) % PRPG_BITS;
+  // Injector of channel k: PRPG bit floor(64 k / NUM_SCAN_IN)
+  function automatic int inject_bit(int channel, int num_scan_in);
+    return (PRPG_BITS * channel) / num_scan_in;
   endfunction
 
   // Injection vector of one edge
   function automatic word_t injection(channel_t data, int num_scan_in);
     word_t vector = '0;
-    for (int k = 0; k < num_scan_in; k++) begin
-      vector[inject_low(k)]  = vector[inject_low(k)] ^ data[k];
-      vector[inject_high(k)] = vector[inject_high(k)] ^ data[k];
-    end
+    for (int k = 0; k < num_scan_in; k++) vector[inject_bit(k, num_scan_in)] = data[k];
     return vector;
   endfunction
 
@@ -568,7 +557,7 @@ package tb_lbist_model_pkg;
     int capture_timeout;
     word_t seed;
     chain_vec_t chain_mask;
-  } lbist_config_t;
+  } run_config_t;
 
   // Care bit of a test cube
   typedef struct {
@@ -726,7 +715,7 @@ package tb_lbist_model_pkg;
     endfunction
 
     // Full LBIST run; the signature is left in misr and misr_unknown
-    function void lbist_run(lbist_config_t cfg);
+    function void lbist_run(run_config_t cfg);
       int last_phase = cfg.stop_en ? cfg.stop_pattern + 1 : cfg.pattern_count;
       word_t data;
       word_t unknown;
@@ -745,11 +734,11 @@ package tb_lbist_model_pkg;
           if (phase > 0) begin
             for (int c = 0; c < num_chain; c++) if (chain_out(c) == TX) x_chains[c] = 1'b1;
             misr_input(cfg.chain_mask, data, unknown);
-            misr_unknown = misr_step_unknown(misr_unknown, unknown);
-            misr = misr_step(misr, data) & ~misr_unknown;
+            misr_unknown = misr_next_unknown(misr_unknown, unknown);
+            misr = misr_next(misr, data) & ~misr_unknown;
           end
           for (int c = 0; c < num_chain; c++) shift_chain(c, tri_t'(phase_shift(prpg, c)));
-          prpg = prpg_step(prpg);
+          prpg = prpg_next(prpg);
         end
         if (phase > 0) begin
           pattern_signature.push_back(misr);
@@ -847,10 +836,10 @@ package tb_lbist_model_pkg;
         end
       end else if (phase_edge < preamble + init) begin
         if (phase_edge == preamble) prpg = injection(data, num_scan_in);
-        else prpg = prpg_step(prpg) ^ injection(data, num_scan_in);
+        else prpg = prpg_next(prpg) ^ injection(data, num_scan_in);
       end else begin
         for (int c = 0; c < num_chain; c++) shift_chain(c, tri_t'(phase_shift(prpg, c)));
-        prpg = prpg_step(prpg) ^ injection(data, num_scan_in);
+        prpg = prpg_next(prpg) ^ injection(data, num_scan_in);
       end
       phase_edge++;
       if (phase_edge == preamble + init + shift_len) phase_edge = 0;
@@ -913,11 +902,10 @@ package tb_lbist_model_pkg;
     endfunction
 
     function void inject(ref form_t row[PRPG_BITS], input int edge_index);
+      int position;
       for (int k = 0; k < num_scan_in; k++) begin
-        row[inject_low(k)][edge_index*num_scan_in+k] =
-            ~row[inject_low(k)][edge_index*num_scan_in+k];
-        row[inject_high(k)][edge_index*num_scan_in+k] =
-            ~row[inject_high(k)][edge_index*num_scan_in+k];
+        position = inject_bit(k, num_scan_in);
+        row[position][edge_index*num_scan_in+k] = ~row[position][edge_index*num_scan_in+k];
       end
     endfunction
 
