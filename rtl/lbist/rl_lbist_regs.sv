@@ -253,7 +253,8 @@ module rl_lbist_regs
     };
   end
 
-  // Busy and lock as software sees them
+  // Busy and lock as software sees them. The power-on term is not gated by the reset, so a
+  // read whose setup phase ends at the last reset edge already sees BUSY.
   assign busy   = cmd.status.busy || poweron_busy;
   assign locked = busy || (cmd.status.mode != MODE_IDLE);
 
