@@ -14,6 +14,7 @@ rtl/lbist/rl_lbist_apb.sv
 rtl/lbist/rl_lbist_regs.sv
 rtl/lbist/rl_lbist_tdr.sv
 rtl/lbist/rl_lbist_access.sv
+rtl/lbist/rl_lbist_codec_clock.sv
 rtl/lbist/rl_lbist_capture.sv
 rtl/lbist/rl_lbist_watchdog.sv
 rtl/lbist/rl_lbist_ctrl.sv

@@ -79,14 +79,11 @@ module rl_lbist_ctrl
   result_e final_result;
 
   // Clock switch and synchronized levels
-  logic clk_active;
-  logic scan_active;
-  logic clk_active_sync;
-  logic scan_active_sync;
   logic scan_en_sync;
   logic scan_en_seen_q;
   logic scan_en_fell;
   logic on_scan_clk;
+  logic scan_selected;
   logic on_clk;
 
   // OCC levels
@@ -119,39 +116,18 @@ module rl_lbist_ctrl
   logic tester_mode;
   logic exit_pending;
 
-  // Codec clock mux and reset
-  rl_clock_mux u_codec_clk_mux (
-      .clk0(clk),
-      .clk1(scan_clk),
-      .rst_n(rst_n),
-      .select(select_q),
-      .clk_out(codec_clk),
-      .clk0_active(clk_active),
-      .clk1_active(scan_active)
-  );
-
-  rl_reset_sync u_codec_reset (
-      .clk(codec_clk),
-      .rst_in_n(rst_n),
-      .rst_out_n(codec_rst_n)
-  );
-
-  rl_sync u_clk_active_sync (
+  // Codec clock and reset
+  rl_lbist_codec_clock u_codec_clock (
       .clk(clk),
       .rst_n(rst_n),
-      .async_in(clk_active),
-      .sync_out(clk_active_sync)
+      .scan_clk(scan_clk),
+      .select_scan(select_q),
+      .on_clk(on_clk),
+      .on_scan_clk(on_scan_clk),
+      .scan_selected(scan_selected),
+      .codec_clk(codec_clk),
+      .codec_rst_n(codec_rst_n)
   );
-
-  rl_sync u_scan_active_sync (
-      .clk(clk),
-      .rst_n(rst_n),
-      .async_in(scan_active),
-      .sync_out(scan_active_sync)
-  );
-
-  assign on_scan_clk = scan_active_sync && !clk_active_sync;
-  assign on_clk = clk_active_sync && !scan_active_sync;
 
   // Watch scan_en in clk
   rl_sync u_scan_en_sync (
@@ -664,7 +640,7 @@ module rl_lbist_ctrl
   assign cmd.status = '{
           busy: busy_q,
           mode: mode_q,
-          codec_scan: scan_active_sync,
+          codec_scan: scan_selected,
           result: result_q,
           timeout_source: source_q,
           tester_protocol: tester_protocol_q,
