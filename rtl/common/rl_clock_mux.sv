@@ -16,60 +16,36 @@ module rl_clock_mux #(
   // The enable flops reset without a clock because either clock may be stopped when the reset
   // arrives, which makes them the one exception to synchronous reset. Reset clears both sides at
   // once, so the output stays low, and clk0 is selected on its own falling edge after the release,
-  // so the output carries only whole pulses. rst_n and select must be synchronous to clk0.
+  // so the output carries only whole pulses. rst_n and select must be synchronous to clk0, and
+  // select must be low during and after a reset.
   logic reset0_n;
-  logic reset1_n;
-  logic keep1_q;
-  logic active1_seen;
   logic [STAGES-1:0] enable0_q;
   logic [STAGES-1:0] enable1_q;
 
-  // Release each side's reset on its own clock
+  // Release the clk0 side on clk0
   rl_reset_sync u_reset0 (
       .clk(clk0),
       .rst_in_n(rst_n),
       .rst_out_n(reset0_n)
   );
 
-  // Hold side 1 in reset while it is deselected and off. A select withdrawn after a stopped clk1
-  // took only part of the chain would otherwise finish the switch when clk1 restarts.
-  rl_sync_areset #(
-      .STAGES(STAGES)
-  ) u_active1_seen (
-      .clk(clk0),
-      .rst_n(rst_n),
-      .async_in(enable1_q[STAGES-1]),
-      .sync_out(active1_seen)
-  );
-
-  always_ff @(posedge clk0 or negedge rst_n) begin
-    if (!rst_n) begin
-      keep1_q <= 1'b0;
-    end else begin
-      keep1_q <= select || active1_seen;
-    end
-  end
-
-  rl_reset_sync u_reset1 (
-      .clk(clk1),
-      .rst_in_n(keep1_q),
-      .rst_out_n(reset1_n)
-  );
-
-  // Enable chains on the falling edges, each waiting for the other side to be off
+  // Each side starts only when every stage of the other side is clear. A switch withdrawn after
+  // a stopped clk1 took part of its chain then keeps the output low until clk1 runs or a reset,
+  // rather than letting a restarted clk1 finish it next to clk0.
   always_ff @(negedge clk0 or negedge reset0_n) begin
     if (!reset0_n) begin
       enable0_q <= '0;
     end else begin
-      enable0_q <= {enable0_q[STAGES-2:0], !select && !enable1_q[STAGES-1]};
+      enable0_q <= {enable0_q[STAGES-2:0], !select && enable1_q == '0};
     end
   end
 
-  always_ff @(negedge clk1 or negedge reset1_n) begin
-    if (!reset1_n) begin
+  // The clk1 side releases with rst_n itself, which is safe because its chain input is low then
+  always_ff @(negedge clk1 or negedge rst_n) begin
+    if (!rst_n) begin
       enable1_q <= '0;
     end else begin
-      enable1_q <= {enable1_q[STAGES-2:0], select && !enable0_q[STAGES-1]};
+      enable1_q <= {enable1_q[STAGES-2:0], select && enable0_q == '0};
     end
   end
 
