@@ -33,7 +33,7 @@ module rl_lbist_occ (
   logic functional_clk;
   logic shift_clk;
 
-  // Reset the domain side without its clock
+  // Release the domain side two dom_clk edges after the core reset
   rl_reset_sync u_dom_reset (
       .clk(dom_clk),
       .rst_in_n(rst_n),
@@ -43,14 +43,14 @@ module rl_lbist_occ (
   // Bring the controller levels into the domain
   rl_sync_areset u_test_mode_sync (
       .clk(dom_clk),
-      .rst_n(dom_rst_n),
+      .rst_n(rst_n),
       .async_in(occ.test_mode),
       .sync_out(test_mode_sync)
   );
 
   rl_sync_areset u_request_sync (
       .clk(dom_clk),
-      .rst_n(dom_rst_n),
+      .rst_n(rst_n),
       .async_in(occ.request),
       .sync_out(request_sync)
   );
@@ -58,9 +58,14 @@ module rl_lbist_occ (
   // two_pulse is static during a session, so it is used without a synchronizer
   assign pulses_wanted = occ.two_pulse ? PULSE_COUNT_W'(2) : PULSE_COUNT_W'(1);
 
-  // Control flops reset without a clock so that a stopped domain still leaves test mode
-  always_ff @(posedge dom_clk or negedge dom_rst_n) begin
-    if (!dom_rst_n) begin
+  // Control flops reset at once with the core reset, so that a stopped domain still leaves test
+  // mode, and stay in reset until the domain's own release
+  always_ff @(posedge dom_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= OCC_FUNCTIONAL;
+      pulses_given_q <= '0;
+      done_q <= 1'b0;
+    end else if (!dom_rst_n) begin
       state_q <= OCC_FUNCTIONAL;
       pulses_given_q <= '0;
       done_q <= 1'b0;
