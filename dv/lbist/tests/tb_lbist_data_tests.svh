@@ -155,8 +155,21 @@ task automatic data_run_rtl(run_config_t cfg, word_t signature, output int resul
   result_e result_value;
   logic [MISR_W-1:0] misr_value;
   status_t status;
+  read_status(status);
+  if (status.codec_scan || status.mode != MODE_IDLE) begin
+    note($sformatf("before START: MODE %s, CODEC_SCAN %0b", status.mode.name(), status.codec_scan));
+  end
   run_lbist(data_harness_config(cfg, signature, 1'b0), -1, result_value, misr_value);
   read_status(status);
+  if (result_value == RESULT_TIMEOUT) begin
+    note($sformatf(
+         "time-out source %0d, OCC_READY %0b, OCC_TEST %0b, CODEC_SCAN %0b",
+         status.timeout_source,
+         status.occ_ready,
+         status.occ_test,
+         status.codec_scan
+         ));
+  end
   result = int'(result_value);
   misr = word_t'(misr_value);
   captures = int'(status.captures);
