@@ -643,6 +643,10 @@ task automatic data_exit_session();
   result_e result;
   exit_tester(int'(RESULT_PASS), result);
   data_model.session = SESSION_NONE;
+
+  // Outside the tester modes scan_out is low
+  wait_cycles(4);
+  if (scan_out !== '0) data_fail($sformatf("scan_out 0x%0h after the session ended", scan_out));
 endtask
 
 // Random chain contents, in the core and the model alike
