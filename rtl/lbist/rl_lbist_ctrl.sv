@@ -68,6 +68,7 @@ module rl_lbist_ctrl
   logic [SOURCE_W-1:0] source_q, source_d;
   logic tester_protocol_q, tester_protocol_d;
   logic tester_timeout_q, tester_timeout_d;
+  logic permit_hold_q, permit_hold_d;
   logic [PATTERN_W-1:0] captures_q, captures_d;
 
   // Completion in this cycle
@@ -78,14 +79,11 @@ module rl_lbist_ctrl
   result_e final_result;
 
   // Clock switch and synchronized levels
-  logic clk_active;
-  logic scan_active;
-  logic clk_active_sync;
-  logic scan_active_sync;
   logic scan_en_sync;
   logic scan_en_seen_q;
   logic scan_en_fell;
   logic on_scan_clk;
+  logic scan_selected;
   logic on_clk;
 
   // OCC levels
@@ -118,39 +116,18 @@ module rl_lbist_ctrl
   logic tester_mode;
   logic exit_pending;
 
-  // Codec clock mux and reset
-  rl_clock_mux u_codec_clk_mux (
-      .clk0(clk),
-      .clk1(scan_clk),
-      .rst_n(rst_n),
-      .select(select_q),
-      .clk_out(codec_clk),
-      .clk0_active(clk_active),
-      .clk1_active(scan_active)
-  );
-
-  rl_reset_sync u_codec_reset (
-      .clk(codec_clk),
-      .rst_in_n(rst_n),
-      .rst_out_n(codec_rst_n)
-  );
-
-  rl_sync u_clk_active_sync (
+  // Codec clock and reset
+  rl_lbist_codec_clock u_codec_clock (
       .clk(clk),
       .rst_n(rst_n),
-      .async_in(clk_active),
-      .sync_out(clk_active_sync)
+      .scan_clk(scan_clk),
+      .select_scan(select_q),
+      .on_clk(on_clk),
+      .on_scan_clk(on_scan_clk),
+      .scan_selected(scan_selected),
+      .codec_clk(codec_clk),
+      .codec_rst_n(codec_rst_n)
   );
-
-  rl_sync u_scan_active_sync (
-      .clk(clk),
-      .rst_n(rst_n),
-      .async_in(scan_active),
-      .sync_out(scan_active_sync)
-  );
-
-  assign on_scan_clk = scan_active_sync && !clk_active_sync;
-  assign on_clk = clk_active_sync && !scan_active_sync;
 
   // Watch scan_en in clk
   rl_sync u_scan_en_sync (
@@ -280,6 +257,7 @@ module rl_lbist_ctrl
     captures_d = captures_q;
     tester_protocol_d = tester_protocol_q && !cmd.clear_status;
     tester_timeout_d = tester_timeout_q && !cmd.clear_status;
+    permit_hold_d = permit_hold_q;
     capture_start = 1'b0;
     capture_withdraw = 1'b0;
     post = 1'b0;
@@ -316,7 +294,7 @@ module rl_lbist_ctrl
           end else begin
             state_d = ST_TESTER_SETTLE;
           end
-        end else if (tester_mode && !scan_en_sync) begin
+        end else if (tester_mode && !scan_en_sync && !permit_hold_q) begin
           permit_d = 1'b1;
         end
       end
@@ -341,7 +319,7 @@ module rl_lbist_ctrl
             select_d = 1'b0;
           end else begin
             select_d = 1'b1;
-            permit_d = 1'b1;
+            permit_d = !permit_hold_q;
           end
         end
       end
@@ -483,7 +461,7 @@ module rl_lbist_ctrl
             mode_d = MODE_IDLE;
             if (timeout_q || !all_functional) begin
               post_result = RESULT_TIMEOUT;
-            end else if (abort_q) begin
+            end else if (abort_q && (command_q == OP_START_LBIST || final_result == RESULT_PASS)) begin
               post_result = RESULT_ABORTED;
             end else begin
               post_result = final_result;
@@ -520,12 +498,12 @@ module rl_lbist_ctrl
         end
         if (capture_timed_out) begin
           tester_timeout_d = 1'b1;
+          permit_hold_d = 1'b1;
           state_d = ST_IDLE;
-          permit_d = !scan_en_sync;
         end else if (capture_finished) begin
           captures_d = captures_q + 1'b1;
           state_d = ST_IDLE;
-          permit_d = !scan_en_sync;
+          permit_d = !scan_en_sync && !permit_hold_q;
         end
       end
 
@@ -580,6 +558,7 @@ module rl_lbist_ctrl
           captures_d = '0;
           tester_protocol_d = 1'b0;
           tester_timeout_d = 1'b0;
+          permit_hold_d = 1'b0;
         end
         default: ;
       endcase
@@ -627,6 +606,7 @@ module rl_lbist_ctrl
       source_q <= '0;
       tester_protocol_q <= 1'b0;
       tester_timeout_q <= 1'b0;
+      permit_hold_q <= 1'b0;
       captures_q <= '0;
       complete_q <= 1'b0;
     end else begin
@@ -650,6 +630,7 @@ module rl_lbist_ctrl
       source_q <= source_d;
       tester_protocol_q <= tester_protocol_d;
       tester_timeout_q <= tester_timeout_d;
+      permit_hold_q <= permit_hold_d;
       captures_q <= captures_d;
       complete_q <= post;
     end
@@ -659,7 +640,7 @@ module rl_lbist_ctrl
   assign cmd.status = '{
           busy: busy_q,
           mode: mode_q,
-          codec_scan: scan_active_sync,
+          codec_scan: scan_selected,
           result: result_q,
           timeout_source: source_q,
           tester_protocol: tester_protocol_q,
