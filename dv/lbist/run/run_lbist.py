@@ -198,7 +198,7 @@ def main():
             if ok:
                 passed += 1
                 print(f"PASS  {label} ({cpu:.1f} CPU s)", flush=True)
-            elif listed is not None:
+            elif listed is not None and future is not None:
                 failed += 1
                 known_failed += 1
                 print(f"KNOWN {label}: {reason} [known: {listed}]", flush=True)

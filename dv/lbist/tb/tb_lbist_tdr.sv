@@ -27,7 +27,11 @@ module tb_lbist_tdr
   longint update_cycle;
 
   initial begin
-    tdr_rst_n = 1'b0;
+    tdr_rst_n = 1'b1;
+    #1 tdr_rst_n = 1'b0;
+  end
+
+  initial begin
     tdr_select = 1'b0;
     tdr_capture = 1'b0;
     tdr_shift = 1'b0;

@@ -92,8 +92,13 @@ module tb_lbist_top
   logic lbist_done;
   logic lbist_pass;
 
+  // Give rst_n a falling edge at power-up: the flops that reset without a clock act on it
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
     autostart = 1'b0;
     por_shift_len = '0;
     por_pattern_count = '0;

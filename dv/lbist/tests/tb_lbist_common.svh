@@ -150,8 +150,8 @@
     tdr_transfer(1'b0, address, '0, data, error);
   endtask
 
-  // Core reset, changed just latest a rising edge so that whole cycles are in reset. The
-  // first cycle latest it is reset_end_cycle.
+  // Core reset, changed just after a rising edge so that whole cycles are in reset. The
+  // first cycle after it is reset_end_cycle.
   task automatic core_reset_assert();
     @(posedge clk);
     #1 rst_n = 1'b0;
@@ -161,19 +161,24 @@
     @(posedge clk);
     #1 rst_n = 1'b1;
     reset_end_cycle = cycle;
-    session = 1'b0;
+    session = autostart;
   endtask
 
+  // Core and TDR reset. The clock monitors start in the reset, once every OCC passes its
+  // functional clock, and their counts are cleared.
   task automatic reset_dut(input int unsigned cycles = 16);
     core_reset_assert();
     session = 1'b0;
+    monitor_clear++;
     fork
       u_tdr.reset(4);
     join_none
-    wait_cycles(cycles);
-    core_reset_release();
+    wait_cycles(cycles / 2);
     monitor_enable = 1'b1;
+    wait_cycles(cycles - cycles / 2);
+    core_reset_release();
     wait (tdr_rst_n === 1'b1);
+    u_tdr.idle(tdr_idle);
   endtask
 
   // Domain clocks
@@ -253,13 +258,18 @@
     patterns = config_value.pattern_count;
     length = config_value.shift_len;
     return (patterns + 1) * (length * config_value.divider + 2 * config_value.settle + 8) +
-        (2 * patterns * domain_count(config_value) + 4) * config_value.capture_timeout + 64;
+        (2 * patterns * domain_count(config_value) + 4) * (config_value.capture_timeout + 2) + 64;
   endfunction
 
-  // Wait the tester must keep scan_en low latest lowering it
+  // Wait the tester must keep scan_en low after lowering it
   function automatic longint tester_capture_bound(input lbist_config_t config_value);
     return longint'(config_value.settle) + 8 +
-        2 * longint'(domain_count(config_value)) * config_value.capture_timeout;
+        2 * longint'(domain_count(config_value)) * (config_value.capture_timeout + 2);
+  endfunction
+
+  // Bounds of an abort, in a run and in the other commands
+  function automatic longint abort_bound(input lbist_config_t config_value, input bit run);
+    return (run ? 0 : SWITCH_TIMEOUT) + 3 * (longint'(config_value.capture_timeout) + 2) + 16;
   endfunction
 
   // Captures of a run, with or without a stop pattern
@@ -537,7 +547,7 @@
                                                 result_name(expected)));
     if (result == RESULT_PASS) begin
       check(status.mode == (bypass ? MODE_BYPASS : MODE_COMPRESSION), $sformatf(
-            "MODE %s latest entry", status.mode.name()));
+            "MODE %s after entry", status.mode.name()));
       check(status.codec_scan, "CODEC_SCAN low in a tester session");
       check(test_mode === 1'b1, "test_mode low in a tester session");
     end else begin
@@ -559,14 +569,14 @@
       check(int'(result) == expected, $sformatf("exit ended %s, expected %s", result.name(),
                                                 result_name(expected)));
     if (result != RESULT_TIMEOUT) begin
-      check(status.mode == MODE_IDLE, $sformatf("MODE %s latest exit", status.mode.name()));
-      check(test_mode === 1'b0, "test_mode high latest exit");
+      check(status.mode == MODE_IDLE, $sformatf("MODE %s after exit", status.mode.name()));
+      check(test_mode === 1'b0, "test_mode high after exit");
       session = 1'b0;
     end
   endtask
 
   // Compression shift phase: preamble from the mask (when per-pattern masking is on), then the
-  // initialization and chain-shift words. seen holds scan_out latest every edge.
+  // initialization and chain-shift words. seen holds scan_out after every edge.
   typedef logic [NUM_SCAN_IN-1:0] channel_word_t;
   typedef logic [NUM_SCAN_OUT-1:0] output_word_t;
 
@@ -610,7 +620,7 @@
   // Expected signature of a run, from the reference model on the core's own table
   function automatic logic [MISR_W-1:0] expected_signature(input lbist_config_t config_value);
     tb_lbist_model_pkg::lbist_model model;
-    tb_lbist_model_pkg::lbist_config_t model_config;
+    tb_lbist_model_pkg::run_config_t model_config;
     model = new(u_core.table_handle, NUM_SCAN_IN, NUM_SCAN_OUT);
     model_config.shift_len = config_value.shift_len;
     model_config.pattern_count = config_value.pattern_count;

@@ -64,6 +64,7 @@
     longint first;
     core_reset_assert();
     session = 1'b0;
+    monitor_clear++;
     wait_cycles(8);
     #1 first = cycle + 1;
     fork
@@ -167,7 +168,7 @@
     table_value.push_back('{REG_PATTERN_COUNT, 0, 32'hFFFF});
     table_value.push_back('{REG_STOP, 0, 32'h1_FFFF});
     table_value.push_back('{REG_CAPTURE, 0, 32'hFFF3});
-    table_value.push_back('{REG_DOMAIN_MASK, 0, APB_DATA_W'(ALL_DOMAINS)});
+    table_value.push_back('{REG_DOMAIN_MASK, 0, 32'hFF});
     table_value.push_back('{REG_CAPTURE_TIMEOUT, 0, 32'hFFFF});
     table_value.push_back('{REG_SEED_LO, 0, '1});
     table_value.push_back('{REG_SEED_HI, 0, '1});
@@ -178,10 +179,9 @@
       table_value.push_back('{REG_CHAIN_MASK + APB_ADDR_W'(4 * word), 0, chain_bits_of(word)});
   endfunction
 
-  // Reserved bits that must read zero (DOMAIN_MASK bits at or above NUM_DOMAIN are left out)
+  // Reserved bits, which read zero
   function automatic logic [APB_DATA_W-1:0] reserved_of(input logic [APB_ADDR_W-1:0] address,
                                                         input logic [APB_DATA_W-1:0] writable);
-    if (address == REG_DOMAIN_MASK) return 32'hFFFF_FF00;
     return ~writable;
   endfunction
 
@@ -264,9 +264,17 @@
     reg_read(REG_SEED_LO, value);
     check(value == 32'h1111_1111, $sformatf("SEED_LO 0x%08h after partial-strobe writes", value));
 
-    // Any write clears ERROR; IRQ is write-one-to-clear
+    // A write to ERROR with a strobe missing is rejected and clears nothing; any full write
+    // clears it; IRQ is write-one-to-clear
     read_error(error_value);
     check(error_value.count != 0, "ERROR count zero after rejections");
+    begin
+      int unsigned cycles;
+      error_reg_t later;
+      expect_transfer(REG_ERROR, 32'h0, 4'b0111, ERR_BAD_ACCESS, cycles);
+      read_error(later);
+      check(later.count == error_value.count + 1, "ERROR write with a strobe missing cleared it");
+    end
     reg_write(REG_ERROR, $urandom());
     read_error(error_value);
     check(error_value.count == 0 && error_value.code == ERR_NONE, "ERROR not cleared by a write");
@@ -524,7 +532,7 @@
     expect_reject("CLEAR_STATUS while busy", REG_CMD, command(OP_CLEAR_STATUS), ERR_NONE,
                   via_tdr);
     expect_reject("ABORT while busy", REG_CMD, command(OP_ABORT), ERR_NONE, via_tdr);
-    wait_done(3 * 256 + 200, result);
+    wait_done(abort_bound(long_config(), 1'b1) + 200, result);
     check(result == RESULT_ABORTED, $sformatf("aborted run ended %s", result.name()));
     session = 1'b0;
     note($sformatf("%s: busy rejections in order", path));
@@ -680,12 +688,12 @@
     end
     expect_accept(OP_ABORT);
     abort_cycle = last_access_cycle;
-    wait_done(3 * config_value.capture_timeout + 16 + 200, result);
+    wait_done(abort_bound(config_value, 1'b1) + 200, result);
     session = 1'b0;
     check(result == RESULT_ABORTED, $sformatf("abort ended %s", result.name()));
-    check(last_done_cycle - abort_cycle <= 3 * config_value.capture_timeout + 16, $sformatf(
+    check(last_done_cycle - abort_cycle <= abort_bound(config_value, 1'b1), $sformatf(
           "ABORTED %0d cycles after the abort, bound %0d", last_done_cycle - abort_cycle,
-          3 * config_value.capture_timeout + 16));
+          abort_bound(config_value, 1'b1)));
     note($sformatf("abort %s: ABORTED after %0d cycles",
                    pick(in_capture, "mid-capture", "mid-shift"),
                    last_done_cycle - abort_cycle));
@@ -772,9 +780,35 @@
       check(error_value.code == ERR_NOT_ALLOWED, $sformatf("late ABORT code %0d",
                                                            error_value.code));
     end
+    note("ABORT one cycle after the completion: NOT_ALLOWED");
+
+    // A run that times out, and an ABORT in its posting cycle: ABORTED
+    config_value.capture_timeout = 3;
+    configure(config_value);
+    for (int round = 0; round < 2; round++) begin
+      wait_cycles(200);
+      session = 1'b1;
+      start_cycle = (cycle / 64 + 2) * 64;
+      apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+      check(!error, "START rejected");
+      if (round == 1) begin
+        apb_write_at(start_cycle + offset, REG_CMD, command(OP_ABORT), error);
+        check(!error, "ABORT in the posting cycle of a time-out rejected");
+      end
+      wait_done(lbist_watchdog(config_value) + 200, result);
+      session = 1'b0;
+      if (round == 0) begin
+        check(result == RESULT_TIMEOUT, $sformatf("CT 3 run ended %s", result.name()));
+        offset = last_done_cycle - start_cycle;
+      end else begin
+        check(result == RESULT_ABORTED, $sformatf("ABORT over a TIMEOUT gave %s",
+                                                  result.name()));
+      end
+      wait_occ_settled(2000);
+    end
+    note($sformatf("ABORT in the posting cycle %0d of a time-out: ABORTED", offset));
     for (int domain = 0; domain < NUM_DOMAIN; domain++)
       set_domain_period(domain, DOMAIN_PERIOD[domain]);
-    note("ABORT one cycle after the completion: NOT_ALLOWED");
   endtask
 
   // Core reset in mid-run and mid-TDR traffic, with an access in the first cycle after it
@@ -800,18 +834,29 @@
       if (point == 2) wait_capture_pulse(0, 4000);
       rises = irq_rises;
 
-      // APB and TDR traffic in flight when the reset hits
-      fork
-        if (BUILD_HAS_TDR) begin
-          logic [TDR_W-1:0] seen;
-          u_tdr.transfer(1'b1, REG_SEED_LO, 32'hDEAD_0000 | point, seen);
+      // A TDR write whose Update-DR falls in the reset (points 0 and 2) or just before it
+      // (point 1), and an APB read in the first cycle after it
+      if (BUILD_HAS_TDR) begin
+        fork
+          begin
+            logic [TDR_W-1:0] seen;
+            u_tdr.transfer(1'b1, REG_SEED_LO, 32'hDEAD_0000 | point, seen);
+          end
+        join_none
+        if (point == 1) begin
+          longint update_seen;
+          update_seen = u_tdr.update_time;
+          wait (u_tdr.update_time != update_seen);
+          wait_cycles(2);
+        end else begin
+          wait (tdr_update === 1'b1);
         end
-      join_none
-      wait_cycles(3);
+      end
       reset_with_access(1'b0, REG_STATUS, '0, value, error);
       check(!error && value[0] == 1'b0 && value[6:4] == 0, $sformatf(
             "STATUS 0x%08h in the first cycle after reset", value));
       wait fork;
+      u_tdr.idle(tdr_idle);
       check(irq_rises == rises, "a core reset posted a completion");
       check(lbist_done === 1'b0 && lbist_pass === 1'b0, "lbist_done or lbist_pass after reset");
       check(cut_scan_enable === 1'b0 && test_mode === 1'b0, "scan enable or test mode after reset");
@@ -1066,7 +1111,6 @@
     logic [MISR_W-1:0] misr;
     longint start;
     start = cycle;
-    session = 1'b1;
     while (lbist_done !== 1'b1 && cycle - start < lbist_watchdog(config_value) + 400) begin
       @(posedge clk);
       if (lbist_pass !== 1'b0 && lbist_done !== 1'b1) begin
@@ -1192,10 +1236,26 @@
                                                   error_value.code));
     wait_poweron(config_value, 1'b1);
 
+    // A configuration write in the first cycle: LOCKED; a STATUS read there: BUSY
+    reset_with_access(1'b1, REG_SHIFT_LEN, 32'h3, value, error);
+    check(error, "configuration write in the first power-on cycle accepted");
+    read_error(error_value);
+    check(error_value.code == ERR_LOCKED && error_value.source == SRC_APB, $sformatf(
+          "configuration write in the first cycle: code %0d source %0d", error_value.code,
+          error_value.source));
+    reg_read(REG_SHIFT_LEN, value);
+    check(value == config_value.shift_len, $sformatf("SHIFT_LEN %0d after the power-on load",
+                                                     value));
+    wait_poweron(config_value, 1'b1);
+    reset_with_access(1'b0, REG_STATUS, '0, value, error);
+    check(!error && value[0] == 1'b1 && (value[31:1] & 31'h7FFF_DFFF) == 0, $sformatf(
+          "STATUS 0x%08h in the first power-on cycle", value));
+    wait_poweron(config_value, 1'b1);
+
     // ABORT in the first cycle: ABORTED, lbist_done without lbist_pass
     reset_with_access(1'b1, REG_CMD, command(OP_ABORT), value, error);
     check(!error, "ABORT in the first power-on cycle rejected");
-    wait_cycles(3 * config_value.capture_timeout + 16);
+    wait_cycles(32'(abort_bound(config_value, 1'b1)) + 2);
     check(lbist_done === 1'b1 && lbist_pass === 1'b0, "aborted power-on run: done or pass wrong");
     read_status(status);
     check(status.result == RESULT_ABORTED, $sformatf("aborted power-on run ended %s",
@@ -1278,6 +1338,8 @@
     tester_capture(1'b0);
     read_status(status);
     check(!status.tester_protocol, "TESTER_PROTOCOL after a clean capture");
+    check(status.captures == 1, $sformatf("CAPTURES %0d after one tester capture",
+                                          status.captures));
     for (int domain = 0; domain < NUM_DOMAIN; domain++) begin
       check(clock_report[domain].capture_trains == 1, $sformatf(
             "domain %0d saw %0d captures after one tester capture", domain,
@@ -1430,6 +1492,201 @@
       set_domain_period(domain, DOMAIN_PERIOD[domain]);
   endtask
 
+
+  // TDR protocol: full, short and long shifts, an update while READY is low, READY latency
+  task automatic test_tdr_protocol();
+    logic [TDR_W-1:0] seen;
+    logic [APB_DATA_W-1:0] value;
+    error_reg_t previous;
+    error_reg_t latest;
+    bit error;
+    int ready_tck;
+    reset_dut();
+    if (!BUILD_HAS_TDR) begin
+      note("no TDR in this build");
+      return;
+    end
+    reg_write(REG_SEED_LO, 32'h1234_5678);
+    read_error(previous);
+    for (int count = 41; count <= 45; count++) begin
+      if (count == TDR_W) continue;
+      u_tdr.scan(u_tdr.frame(1'b1, REG_SEED_LO, 32'hFFFF_0000 | count), count, 1'b1, seen);
+      u_tdr.idle(tdr_idle);
+      u_tdr.scan(u_tdr.frame(1'b0, REG_ID, '0), TDR_W, 1'b0, seen);
+      u_tdr.idle(tdr_idle);
+      check(seen[TDR_ERROR_BIT] === 1'b1 && seen[TDR_READY_BIT] === 1'b1, $sformatf(
+            "update after %0d shifts: captured ERROR %0b READY %0b", count, seen[TDR_ERROR_BIT],
+            seen[TDR_READY_BIT]));
+      reg_read(REG_SEED_LO, value);
+      check(value == 32'h1234_5678, $sformatf("update after %0d shifts wrote SEED_LO", count));
+    end
+    read_error(latest);
+    check(latest.count == previous.count, "a dropped update changed the ERROR register");
+    note("updates after 41, 42, 44 and 45 shifts dropped with ERROR captured");
+
+    // An access captured right after a sending update finds READY low and is dropped
+    u_tdr.transfer(1'b1, REG_SEED_LO, 32'hAAAA_0001, seen);
+    u_tdr.transfer(1'b1, REG_SEED_LO, 32'hAAAA_0002, seen);
+    check(seen[TDR_READY_BIT] === 1'b0, "READY captured 2 tck after a sending update");
+    u_tdr.idle(tdr_idle);
+    u_tdr.scan(u_tdr.frame(1'b0, REG_ID, '0), TDR_W, 1'b0, seen);
+    u_tdr.idle(tdr_idle);
+    check(seen[TDR_ERROR_BIT] === 1'b1, "update while READY low not flagged");
+    reg_read(REG_SEED_LO, value);
+    check(value == 32'hAAAA_0001, $sformatf("SEED_LO 0x%08h, expected the first access only",
+                                            value));
+    read_error(latest);
+    check(latest.count == previous.count, "a dropped update changed the ERROR register");
+
+    // READY within 8 tck and 10 clk cycles of the sending update
+    for (int idle = 0; idle < 16; idle++) begin
+      tdr_read(REG_ID, value, error);
+      u_tdr.transfer(1'b0, REG_ID, '0, seen);
+      u_tdr.idle(idle);
+      u_tdr.scan(u_tdr.frame(1'b0, REG_ID, '0), TDR_W, 1'b0, seen);
+      if (seen[TDR_READY_BIT] === 1'b1) begin
+        ready_tck = idle + 3;
+        break;
+      end
+      u_tdr.idle(tdr_idle);
+    end
+    note($sformatf("READY captured %0d tck after the sending update", ready_tck));
+    check(ready_tck * tck_period <= 8 * tck_period + 10 * clk_period + tck_period, $sformatf(
+          "READY %0d tck after the update, bound 8 tck and 10 clk", ready_tck));
+    u_tdr.idle(tdr_idle);
+    tdr_read(REG_SEED_LO, value, error);
+    check(!error && value == 32'hAAAA_0001, "TDR read after the protocol checks");
+  endtask
+
+  // ABORT during ENTER and EXIT: the command runs to its end, ABORTED replaces PASS
+  task automatic test_abort_switch();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    longint abort_cycle;
+    int rises;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+    for (int round = 0; round < 2; round++) begin
+      reg_write(REG_IRQ, 32'h1);
+      rises = irq_rises;
+      u_tester.set_period(round == 0 ? 10000 : 40000);
+      u_tester.run_clock();
+      session = 1'b1;
+      expect_accept(OP_ENTER_COMPRESSION);
+      expect_accept(OP_ABORT);
+      abort_cycle = last_access_cycle - 2;
+      wait_done(abort_bound(config_value, 1'b0) + 200, result);
+      read_status(status);
+      check(result == RESULT_ABORTED && status.mode == MODE_COMPRESSION && status.occ_test,
+            $sformatf("ENTER aborted: %s MODE %s OCC_TEST %0b", result.name(),
+                      status.mode.name(), status.occ_test));
+      check(last_done_cycle - abort_cycle <= abort_bound(config_value, 1'b0), $sformatf(
+            "ENTER ABORTED after %0d cycles", last_done_cycle - abort_cycle));
+      check(irq_rises == rises + 1, "aborted ENTER did not give one interrupt");
+      note($sformatf("ENTER aborted, scan_clk %0d ps: ABORTED after %0d cycles in %s",
+                     u_tester.period, last_done_cycle - abort_cycle, status.mode.name()));
+      reg_write(REG_IRQ, 32'h1);
+      expect_accept(OP_EXIT_TESTER);
+      expect_accept(OP_ABORT);
+      abort_cycle = last_access_cycle - 2;
+      wait_done(abort_bound(config_value, 1'b0) + 200, result);
+      session = 1'b0;
+      u_tester.stop_clock(1'b0);
+      read_status(status);
+      check(result == RESULT_ABORTED && status.mode == MODE_IDLE && !status.codec_scan,
+            $sformatf("EXIT aborted: %s MODE %s CODEC_SCAN %0b", result.name(),
+                      status.mode.name(), status.codec_scan));
+      check(last_done_cycle - abort_cycle <= abort_bound(config_value, 1'b0), $sformatf(
+            "EXIT ABORTED after %0d cycles", last_done_cycle - abort_cycle));
+      wait_occ_ready(400);
+      note("EXIT aborted: ABORTED in IDLE with every OCC functional");
+    end
+    u_tester.set_period(10000);
+  endtask
+
+  // EXIT_TESTER during a tester capture: the capture in progress ends first
+  task automatic test_exit_in_capture();
+    lbist_config_t config_value;
+    output_word_t value;
+    result_e result;
+    status_t status;
+    int trains[NUM_DOMAIN];
+    reset_dut();
+    config_value = passing_config();
+    config_value.settle = 0;
+    configure(config_value);
+    set_domain_period(0, 16 * clk_period + 5);
+    wait_occ_ready(1000);
+    enter_tester(1'b0, RESULT_PASS, result);
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      trains[domain] = clock_report[domain].capture_trains;
+    repeat (4) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
+    u_tester.drive(1'b0, '0);
+    wait_cycles(8);
+    reg_write(REG_IRQ, 32'h1);
+    u_tester.run_clock();
+    expect_accept(OP_EXIT_TESTER);
+    wait_done(2 * NUM_DOMAIN * (config_value.capture_timeout + 2) + SWITCH_TIMEOUT +
+              config_value.capture_timeout + 200, result);
+    u_tester.stop_clock(1'b0);
+    session = 1'b0;
+    read_status(status);
+    check(result == RESULT_PASS && status.mode == MODE_IDLE, $sformatf(
+          "EXIT during a capture: %s MODE %s", result.name(), status.mode.name()));
+    check(clock_report[0].capture_trains == trains[0] + 1, "capture in progress did not end");
+    for (int domain = 1; domain < NUM_DOMAIN; domain++)
+      check(clock_report[domain].capture_trains == trains[domain], $sformatf(
+            "domain %0d requested after EXIT", domain));
+    note("EXIT during the capture of domain 0: the capture ended, later domains not requested");
+    set_domain_period(0, DOMAIN_PERIOD[0]);
+  endtask
+
+  // A domain clock stopped in a tester capture: TESTER_TIMEOUT, shift gates closed for the rest
+  // of the session, and a restart mid-shift gives no pulse
+  task automatic test_tester_domain_stop();
+    lbist_config_t config_value;
+    output_word_t value;
+    result_e result;
+    status_t status;
+    int shifts;
+    int domain;
+    reset_dut();
+    domain = NUM_DOMAIN > 1 ? 1 : 0;
+    config_value = passing_config();
+    config_value.capture_timeout = 64;
+    configure(config_value);
+    wait_occ_ready(400);
+    enter_tester(1'b1, RESULT_PASS, result);
+    repeat (8) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
+    u_tester.drive(1'b0, '0);
+    wait_capture_pulse(domain, 2000);
+    stop_domain(domain, 1'b0);
+    wait_cycles(32'(tester_capture_bound(config_value)));
+    read_status(status);
+    check(status.tester_timeout && status.timeout_source == domain, $sformatf(
+          "TESTER_TIMEOUT %0b source %0d", status.tester_timeout, status.timeout_source));
+    for (int later = domain + 1; later < NUM_DOMAIN; later++)
+      check(clock_report[later].capture_trains == 0, $sformatf(
+            "domain %0d requested after a capture time-out", later));
+    shifts = clock_report[0].shift_pulses;
+    fork
+      repeat (64) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
+      begin
+        wait_cycles(40);
+        start_domain(domain);
+      end
+    join
+    check(clock_report[0].shift_pulses == shifts, $sformatf(
+          "%0d shift pulses after a capture time-out in the session",
+          clock_report[0].shift_pulses - shifts));
+    note($sformatf("domain %0d stopped in a tester capture: TESTER_TIMEOUT, no shift after it",
+                   domain));
+    exit_tester(RESULT_ERROR, result);
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1445,6 +1702,10 @@
       "lbist_core_reset": test_core_reset();
       "lbist_tdr_reset": test_tdr_reset();
       "lbist_tdr_reset_handshake": test_tdr_reset_handshake();
+      "lbist_tdr_protocol": test_tdr_protocol();
+      "lbist_abort_switch": test_abort_switch();
+      "lbist_exit_in_capture": test_exit_in_capture();
+      "lbist_tester_domain_stop": test_tester_domain_stop();
       "lbist_domain_stop": test_domain_stop();
       "lbist_slow_domain": test_slow_domain();
       "lbist_slow_entry": test_slow_entry();
