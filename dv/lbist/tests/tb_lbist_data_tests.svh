@@ -10,6 +10,7 @@ localparam int DATA_RESULT_FAIL = 2;
 lbist_core_table data_core;
 lbist_model data_model;
 int data_failures;
+int data_session_captures;
 
 // Harness bindings
 function automatic void data_fail(string message);
@@ -635,6 +636,7 @@ task automatic data_enter_session(bit bypass, run_config_t cfg, bit pattern_mask
   result_e result;
   configure(data_harness_config(cfg, '0, pattern_mask_en));
   enter_tester(bypass, int'(RESULT_PASS), result);
+  data_session_captures = 0;
   data_model.enter_session(bypass ? SESSION_BYPASS : SESSION_COMPRESSION, cfg.shift_len,
                            pattern_mask_en, cfg.chain_mask);
 endtask
@@ -716,8 +718,17 @@ endtask
 
 // Tester capture: scan_en low for the stated bound, then the model's capture
 task automatic data_tester_capture(run_config_t cfg);
+  status_t status;
   tester_capture(1'b0);
   data_model.capture(cfg.domain_mask, cfg.pulses);
+
+  // CAPTURES counts the captures of the session
+  data_session_captures++;
+  read_status(status);
+  if (int'(status.captures) != data_session_captures) begin
+    data_fail($sformatf(
+              "CAPTURES %0d after tester capture %0d", status.captures, data_session_captures));
+  end
 endtask
 
 // Preamble bits for a per-pattern mask
