@@ -115,6 +115,7 @@ module rl_lbist_ctrl
   logic [PATTERN_W-1:0] last_phase;
   logic tester_mode;
   logic exit_pending;
+  logic shift_strobe;
 
   // Codec clock and reset
   rl_lbist_codec_clock u_codec_clock (
@@ -212,6 +213,7 @@ module rl_lbist_ctrl
 
   // Counters of the current step
   assign stop = abort_q || cmd.abort;
+  assign shift_strobe = state_q == ST_SHIFT && divide_last;
   assign wait_over = count_q == COUNT_W'(cmd.cfg.capture_timeout) - 1'b1;
   assign switch_over = count_q == COUNT_W'(SWITCH_TIMEOUT - 1);
   assign settle_last = count_q == COUNT_W'(cmd.cfg.settle) - 1'b1;
@@ -268,6 +270,9 @@ module rl_lbist_ctrl
       // Launch an accepted command, or watch the tester in a session
       ST_IDLE: begin
         count_d = '0;
+        if (!busy_q && mode_q == MODE_IDLE) begin
+          occ_test_d = 1'b0;
+        end
         if (busy_q) begin
           unique case (command_q)
             OP_START_LBIST: begin
@@ -388,9 +393,10 @@ module rl_lbist_ctrl
           scan_enable_d = 1'b0;
           permit_d = 1'b0;
         end
+        // Test mode falls one cycle after the stop, so that no OCC opens its functional gate
+        // while the shift gate still passes the pulse of this cycle's shift.
         if (stop) begin
           state_d = ST_LEAVE;
-          occ_test_d = 1'b0;
         end else if (divide_last && shift_last) begin
           if (phase_q == last_phase) begin
             state_d = ST_COMPARE;
@@ -447,7 +453,10 @@ module rl_lbist_ctrl
 
       // Wait for every OCC to report functional mode
       ST_LEAVE: begin
-        if (all_functional || wait_over) begin
+        if (occ_test_q) begin
+          occ_test_d = 1'b0;
+          count_d = '0;
+        end else if (all_functional || wait_over) begin
           count_d = '0;
           if (!all_functional && !timeout_q) begin
             pending_source_d = missing_functional;
@@ -518,7 +527,7 @@ module rl_lbist_ctrl
       capture_withdraw = 1'b1;
       state_d = ST_IDLE;
       mode_d = MODE_IDLE;
-      occ_test_d = 1'b0;
+      occ_test_d = shift_strobe && occ_test_q;
       scan_enable_d = 1'b0;
       permit_d = 1'b0;
     end
@@ -671,7 +680,7 @@ module rl_lbist_ctrl
   assign codec.seed = cmd.cfg.seed;
   assign codec.prpg_load = state_q == ST_SEED;
   assign codec.misr_clear = state_q == ST_SEED;
-  assign codec.lbist_shift = state_q == ST_SHIFT && divide_last;
+  assign codec.lbist_shift = shift_strobe;
   assign codec.misr_enable = state_q == ST_SHIFT && phase_q != '0;
   assign codec.permit = permit_q;
 

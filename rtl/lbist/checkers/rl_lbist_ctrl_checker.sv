@@ -130,6 +130,10 @@ module rl_lbist_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n) lbist_shift |-> permit && mode == MODE_LBIST)
   else $error("shift strobe outside an LBIST shift window");
 
+  // Test mode falls only after the shift gates have closed
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(occ_test) |-> !$past(lbist_shift))
+  else $error("test mode fell at the edge of a shift pulse");
+
   assert property (@(posedge clk) disable iff (!rst_n) misr_enable |-> mode == MODE_LBIST)
   else $error("MISR enable outside LBIST");
 
