@@ -13,11 +13,13 @@ module rl_clock_mux #(
 );
 
   // A wrapper, so that synthesis and STA see one known clock-switch structure on the clock path.
-  // The enable flops reset without a clock because either clock may be stopped when the reset
-  // arrives, which makes them the one exception to synchronous reset. Reset clears both sides at
-  // once, so the output stays low, and clk0 is selected on its own falling edge after the release,
-  // so the output carries only whole pulses. rst_n and select must be synchronous to clk0, and
-  // select must be low during and after a reset.
+  // The clk1 enable flops reset without a clock because clk1 may be stopped when the reset
+  // arrives, which makes them the one exception to synchronous reset. The clk0 side clears on the
+  // next falling edge of clk0 instead, because rst_n is synchronous to clk0 and falls in its high
+  // phase, and an immediate clear would cut that pulse short. The output is then low for the rest
+  // of the reset, and clk0 is selected on its own falling edge after the release, so it carries
+  // only whole pulses. rst_n and select must be synchronous to clk0, and select must be low during
+  // and after a reset.
   logic reset0_n;
   logic [STAGES-1:0] enable0_q;
   logic [STAGES-1:0] enable1_q;
@@ -32,7 +34,7 @@ module rl_clock_mux #(
   // Each side starts only when every stage of the other side is clear. A switch withdrawn after
   // a stopped clk1 took part of its chain then keeps the output low until clk1 runs or a reset,
   // rather than letting a restarted clk1 finish it next to clk0.
-  always_ff @(negedge clk0 or negedge reset0_n) begin
+  always_ff @(negedge clk0) begin
     if (!reset0_n) begin
       enable0_q <= '0;
     end else begin
