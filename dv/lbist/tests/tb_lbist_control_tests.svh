@@ -1687,6 +1687,55 @@
     exit_tester(RESULT_ERROR, result);
   endtask
 
+  // ABORT at a sweep of points across a run, each one checked like abort_at
+  task automatic test_abort_sweep();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    longint start_cycle;
+    longint length;
+    int aborted;
+    bit error;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    config_value.shift_len = 16;
+    config_value.pattern_count = 3;
+    config_value.divider = 2;
+    configure(config_value);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    start_cycle = last_access_cycle - 2;
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    length = last_done_cycle - start_cycle;
+    note($sformatf("sweep over a run of %0d cycles", length));
+    aborted = 0;
+    for (longint offset = 2; offset < length; offset += 7) begin
+      note($sformatf("ABORT %0d cycles into the run", offset));
+      reg_write(REG_IRQ, 32'h1);
+      session = 1'b1;
+      monitor_clear++;
+      start_cycle = cycle + 4;
+      apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+      check(!error, "START rejected");
+      apb_write_at(start_cycle + offset, REG_CMD, command(OP_ABORT), error);
+      wait_done(abort_bound(config_value, 1'b1) + 200, result);
+      session = 1'b0;
+      check(error ? result == RESULT_PASS : result == RESULT_ABORTED, $sformatf(
+            "ABORT %0d cycles into the run: %s, abort %s", offset, result.name(),
+            pick(error, "rejected", "accepted")));
+      if (!error) begin
+        aborted++;
+        check(last_done_cycle - start_cycle - offset <= abort_bound(config_value, 1'b1),
+              $sformatf("ABORT %0d cycles into the run posted after %0d cycles", offset,
+                        last_done_cycle - start_cycle - offset));
+      end
+      wait_occ_settled(1000);
+    end
+    note($sformatf("%0d aborts across the run, each ABORTED within its bound", aborted));
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1699,6 +1748,7 @@
       "lbist_status_clear": test_status_clear();
       "lbist_abort_shift", "lbist_abort_capture": test_abort(name == "lbist_abort_capture");
       "lbist_abort_last_cycle": test_abort_last_cycle();
+      "lbist_abort_sweep": test_abort_sweep();
       "lbist_core_reset": test_core_reset();
       "lbist_tdr_reset": test_tdr_reset();
       "lbist_tdr_reset_handshake": test_tdr_reset_handshake();
