@@ -97,16 +97,16 @@ module tb_lbist_tdr
 
       // Capture-DR
       @(negedge tck);
-      tdr_select = 1'b1;
+      tdr_select  = 1'b1;
       tdr_capture = 1'b1;
-      tdr_shift = 1'b0;
-      tdr_update = 1'b0;
+      tdr_shift   = 1'b0;
+      tdr_update  = 1'b0;
 
       // Shift-DR
       for (int unsigned bit_index = 0; bit_index < request_shifts; bit_index++) begin
         @(negedge tck);
         tdr_capture = 1'b0;
-        tdr_shift = 1'b1;
+        tdr_shift   = 1'b1;
         if (bit_index < TDR_W) seen[bit_index] = tdr_tdo;
         tdr_tdi = bit_index < TDR_W ? request_data[bit_index] : 1'b0;
       end
@@ -114,22 +114,27 @@ module tb_lbist_tdr
       // Exit1-DR, then Update-DR
       @(negedge tck);
       tdr_capture = 1'b0;
-      tdr_shift = 1'b0;
+      tdr_shift   = 1'b0;
       if (request_update) begin
         @(negedge tck);
         tdr_update = 1'b1;
         @(posedge tck);
-        update_time = $time;
+        update_time  = $time;
         update_cycle = cycle;
         @(negedge tck);
         tdr_update = 1'b0;
       end
       tdr_select = 1'b0;
-      captured = seen;
+      captured   = seen;
       scans++;
       if (trace)
-        $display("tdr scan shifts %0d update %0b sent 0x%011h captured 0x%011h", request_shifts,
-                 request_update, request_data, seen);
+        $display(
+            "tdr scan shifts %0d update %0b sent 0x%011h captured 0x%011h",
+            request_shifts,
+            request_update,
+            request_data,
+            seen
+        );
       request = 1'b0;
     end
   end

@@ -1318,6 +1318,7 @@
     result_e result;
     status_t status;
     int trains_before[NUM_DOMAIN];
+    int shifts_before[NUM_DOMAIN];
     int trains_after;
     int requested;
     config_value = passing_config();
@@ -1351,6 +1352,8 @@
     if (!bypass) foreach (init_words[index]) u_tester.clock_edge(1'b1, init_words[index], value);
     repeat (4) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
     u_tester.clock_edge(1'b0, '0, value);
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      shifts_before[domain] = clock_report[domain].shift_pulses;
 
     // From the cycle the controller sees scan_en low to the last pulse of the capture that
     // was in progress, no chain may shift
@@ -1373,6 +1376,12 @@
     repeat (INIT_LEN + 200) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
     wait fork;
     wait_cycles(2 * NUM_DOMAIN * config_value.capture_timeout + 100);
+
+    // The permit stays low until scan_en is seen low again
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      check(clock_report[domain].shift_pulses == shifts_before[domain], $sformatf(
+            "domain %0d: %0d shift pulses after the protocol error with scan_en still high",
+            domain, clock_report[domain].shift_pulses - shifts_before[domain]));
     read_status(status);
     check(status.tester_protocol, "TESTER_PROTOCOL not set by a one-cycle scan_en drop");
     requested = 0;
