@@ -358,110 +358,157 @@ endtask
 // ---------------------------------------------------------------------------------------------
 // Abort, watchdog and TAP reset at the end of a command
 
-// ABORT swept across the end of a short run with a slow fuse load queued behind. The run posts
-// its own status or ABORTED, and the load behind it is always flushed or stopped.
+// ABORT swept across the end of a short run with a slow fuse load queued behind it, after a
+// good load. The run posts by the ABORT cycle rule. The load behind always posts ABORTED. An
+// ABORT performed by the cycle in which the load leaves the queue flushes it without a fuse
+// request and leaves the earlier image loaded, and a later one stops it and discards the image.
 task automatic test_meet_abort_end();
-  int group;
-  int unsigned next_number = 0;
-  int unsigned ok_count = 0;
-  int unsigned aborted_count = 0;
+  logic [NUM_GROUP-1:0] mask;
+  logic [31:0] value;
+  int unsigned next;
+  int unsigned requests;
+  int unsigned run_aborted = 0;
+  int unsigned load_unrun = 0;
+  int unsigned load_stopped = 0;
+  int outcome;
   int memories[$];
   repair_t repairs[$];
-  completion_t entry;
-  group = parallel_group();
-  load_pause_program(60);
+  longint unsigned posted;
+  longint unsigned span;
+  completion_t behind;
+  mask = group_bit(parallel_group());
+  stop_sweep_setup(parallel_group(), 60);
   fuse_program(memories, repairs);
-  fuse.ack_latency = 200;
-  for (int delay = 0; delay < 120; delay += 2) begin
-    submit_ok(long_run_word(group));
-    submit_ok(command_word(CMD_FUSE_LOAD));
-    wait_cycles(delay);
-    reg_write(REG_ABORT, 32'h1);
-    wait_completion(5000, entry);
-    check(
-        entry.valid && entry.number == next_number % 256 && entry.opcode == CMD_RUN &&
-              (entry.status == ST_OK || entry.status == ST_ABORTED),
-        $sformatf(
-        "delay %0d: run record seq %0d opcode %0d %s",
-        delay,
-        entry.number,
-        entry.opcode,
-        status_name(
-            entry.status
-        )
-        ));
-    if (entry.status == ST_OK) ok_count++;
-    else aborted_count++;
-    expect_completion(5000, (next_number + 1) % 256, CMD_FUSE_LOAD, SRC_APB, ST_ABORTED, $sformatf(
-                      "delay %0d: fuse load behind the run", delay));
-    pop_completion(entry);
-    check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
-    next_number += 2;
+  next = 0;
+
+  // Time the whole run, with an ABORT long after its end
+  stop_sweep_point(mask, 5000, 32'h0, "whole run", next, behind, outcome, posted);
+  check(outcome == STOP_OWN_STATUS, "whole run: RUN did not end with its own status");
+  span = posted - stop_command_ready;
+  note($sformatf("whole run: record %0d cycles after the CMD pready", span));
+
+  for (int delay = int'(span) > 80 ? int'(span) - 80 : 0; delay <= int'(span) + 10; delay++) begin
+    string tag;
+    bit unrun;
+    tag = $sformatf("delay %0d", delay);
+
+    // A good load first, then the slow one behind the run
+    fuse.ack_latency = 2;
+    expect_fuse_load(ST_OK, $sformatf("%s: load before the run", tag));
+    next++;
+    fuse.ack_latency = 200;
+    requests = stop_fuse_requests;
+    stop_sweep_point(mask, delay, command_word(CMD_FUSE_LOAD), tag, next, behind, outcome, posted);
+    check(behind.opcode == int'(CMD_FUSE_LOAD) && behind.status == int'(ST_ABORTED), $sformatf(
+          "%s: load behind the run opcode %0d %s", tag, behind.opcode, status_name(behind.status)));
+
+    // The load leaves the queue in the cycle after the RUN record and starts one cycle later
+    unrun = stop_abort_ready <= posted + 2;
+    reg_read(REG_FUSE_STATUS, value);
+    if (unrun) begin
+      check(value[0] && stop_fuse_requests == requests, $sformatf(
+            "%s: load flushed before it started, FUSE_STATUS %0b, %0d fuse requests",
+            tag,
+            value[0],
+            stop_fuse_requests - requests
+            ));
+    end else begin
+      check(!value[0], $sformatf("%s: stopped load left FUSE_STATUS %0b", tag, value[0]));
+    end
+    if (outcome != STOP_OWN_STATUS) run_aborted++;
+    else if (unrun) load_unrun++;
+    else load_stopped++;
 
     // Let the abandoned fuse request run out
     wait_cycles(500);
   end
-  note($sformatf("%0d runs ended OK, %0d ABORTED", ok_count, aborted_count));
-  check(ok_count > 0 && aborted_count > 0, "the sweep did not reach both outcomes");
+  note($sformatf(
+       "%0d runs ABORTED, %0d OK with the load flushed unstarted, %0d OK with the load stopped",
+       run_aborted,
+       load_unrun,
+       load_stopped
+       ));
+  check(run_aborted > 0 && load_unrun > 0 && load_stopped > 0,
+        "the sweep did not reach every outcome");
   fuse.ack_latency = 2;
   wait_idle(2000);
   reg_expect(REG_STATUS, 32'h0, 32'h3F, "STATUS after the sweep");
 endtask
 
-// WATCHDOG swept across the length of a run with a command queued behind. The run ends OK or
-// with TIMEOUT, TIMEOUT up to some limit and OK above it, and the command behind always runs.
+// WATCHDOG swept across the length of a run with a command queued behind. The run ends with
+// TIMEOUT when the watchdog count reaches the limit before the run posts, and OK when it posts
+// by that cycle. The command behind always runs.
 task automatic test_meet_watchdog_end();
   int group;
   int unsigned next_number = 0;
   int unsigned ok_count = 0;
   int unsigned timeout_count = 0;
-  bit ok_before = 1'b0;
+  int unsigned posted_at_limit = 0;
+  int expected_status;
+  longint unsigned posted;
   completion_t entry;
   group = parallel_group();
   load_pause_program(100);
-  for (int limit = 60; limit < 180; limit += 2) begin
+  for (int limit = 60; limit < 180; limit++) begin
     reg_write(REG_WATCHDOG, 32'(limit));
+    stop_watch_arm();
     submit_ok(long_run_word(group));
     submit_ok(command_word(CMD_CLEAR_LOG));
     wait_completion(5000, entry);
-    check(
-        entry.valid && entry.number == next_number % 256 &&
-              (entry.status == ST_OK || entry.status == ST_TIMEOUT),
-        $sformatf(
-        "WATCHDOG %0d: run record seq %0d %s", limit, entry.number, status_name(entry.status)));
-    check(!(ok_before && entry.status == ST_TIMEOUT), $sformatf(
-          "WATCHDOG %0d: TIMEOUT after an OK run at a smaller limit", limit));
-    if (entry.status == ST_OK) begin
-      ok_count++;
-      ok_before = 1'b1;
-    end else begin
-      timeout_count++;
+    posted = stop_posted_cycle();
+    expected_status =
+        stop_watchdog_status(posted, stop_first_command_ready, longint'(limit), int'(ST_OK));
+    check(entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
+          $sformatf(
+          "WATCHDOG %0d: run record seq %0d %s, posted %0d cycles after the CMD pready, expected %s",
+          limit,
+          entry.number,
+          status_name(
+              entry.status
+          ),
+          posted - stop_first_command_ready,
+          status_name(
+              expected_status
+          )
+          ));
+    if (entry.status == ST_OK) ok_count++;
+    else timeout_count++;
+    if (posted == stop_first_command_ready + 1 + longint'(limit)) begin
+      posted_at_limit++;
+      note($sformatf("WATCHDOG %0d: the run posted in the cycle its count reached the limit", limit
+           ));
     end
     expect_completion(5000, (next_number + 1) % 256, CMD_CLEAR_LOG, SRC_APB, ST_OK, $sformatf(
                       "WATCHDOG %0d: command behind the run", limit));
     pop_completion(entry);
     check(!entry.valid, $sformatf("WATCHDOG %0d: extra completion record", limit));
+    stop_watch_disarm();
     next_number += 2;
   end
   note($sformatf("%0d runs ended OK, %0d with TIMEOUT", ok_count, timeout_count));
-  check(ok_count > 0 && timeout_count > 0, "the sweep did not reach both outcomes");
+  check(ok_count > 0 && timeout_count > 0 && posted_at_limit > 0,
+        "the sweep did not reach every outcome");
   reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);
 endtask
 
-// ABORT swept across the watchdog limit with a command queued. The run ends ABORTED or
-// TIMEOUT, and a run that ends ABORTED never leaves the command behind it to run.
+// ABORT swept across the watchdog limit with a command queued. The first stop decides: the run
+// posts ABORTED when the ABORT is performed before the cycle in which the watchdog count reaches
+// the limit, and TIMEOUT from that cycle on. A slow fuse load behind it always posts ABORTED.
 task automatic test_meet_watchdog_abort();
   int group;
   int unsigned next_number = 0;
   int unsigned aborted_count = 0;
   int unsigned timeout_count = 0;
-  bit timeout_before = 1'b0;
+  int expected_status;
+  longint unsigned stop_cycle;
   completion_t entry;
   completion_t behind;
   group = parallel_group();
   load_pause_program(5000);
   reg_write(REG_WATCHDOG, 32'd300);
-  for (int delay = 270; delay < 330; delay += 2) begin
+  fuse.ack_latency = 200;
+  for (int delay = 270; delay < 330; delay++) begin
+    stop_watch_arm();
     submit_ok(long_run_word(group));
     submit_ok(command_word(CMD_FUSE_LOAD));
     wait_cycles(delay);
@@ -469,35 +516,45 @@ task automatic test_meet_watchdog_abort();
     wait_idle(5000);
     pop_completion(entry);
     pop_completion(behind);
-    check(
-        entry.valid && entry.number == next_number % 256 &&
-              (entry.status == ST_ABORTED || entry.status == ST_TIMEOUT),
-        $sformatf(
-        "delay %0d: run record valid %0b seq %0d %s",
-        delay,
-        entry.valid,
-        entry.number,
-        status_name(
-            entry.status
-        )
-        ));
-    check(behind.valid && behind.number == (next_number + 1) % 256, $sformatf(
-          "delay %0d: no record of the command behind the run", delay));
-    if (entry.status == ST_ABORTED) begin
-      aborted_count++;
-      check(!timeout_before, $sformatf(
-            "delay %0d: ABORTED after a TIMEOUT at a smaller delay", delay));
-      check(behind.status == ST_ABORTED, $sformatf(
-            "delay %0d: aborted run, the command behind ended %s", delay, status_name(behind.status)
-            ));
-    end else begin
-      timeout_count++;
-      timeout_before = 1'b1;
-    end
+
+    // The watchdog stops the run in stop_cycle, the ABORT is performed the cycle before its pready
+    stop_cycle = stop_first_command_ready + 1 + 300;
+    expected_status = stop_abort_ready - 1 < stop_cycle ? int'(ST_ABORTED) : int'(ST_TIMEOUT);
+    check(entry.valid && entry.number == next_number % 256 && entry.status == expected_status,
+          $sformatf(
+          "delay %0d: run record valid %0b seq %0d %s, ABORT pready %0d cycles after the CMD pready, expected %s",
+          delay,
+          entry.valid,
+          entry.number,
+          status_name(
+              entry.status
+          ),
+          stop_abort_ready - stop_first_command_ready,
+          status_name(
+              expected_status
+          )
+          ));
+    check(behind.valid && behind.number == (next_number + 1) % 256 && behind.status == ST_ABORTED,
+          $sformatf(
+          "delay %0d: command behind the run valid %0b seq %0d %s",
+          delay,
+          behind.valid,
+          behind.number,
+          status_name(
+              behind.status
+          )
+          ));
+    if (entry.status == ST_ABORTED) aborted_count++;
+    else timeout_count++;
     pop_completion(entry);
     check(!entry.valid, $sformatf("delay %0d: extra completion record", delay));
+    stop_watch_disarm();
     next_number += 2;
+
+    // Let the abandoned fuse request run out
+    wait_cycles(500);
   end
+  fuse.ack_latency = 2;
   note($sformatf("%0d runs ABORTED, %0d TIMEOUT", aborted_count, timeout_count));
   check(aborted_count > 0 && timeout_count > 0, "the sweep did not reach both outcomes");
   reg_write(REG_WATCHDOG, 32'hFFFF_FFFF);
