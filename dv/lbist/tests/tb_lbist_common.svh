@@ -152,9 +152,17 @@
 
   // Core reset, changed just after a rising edge so that whole cycles are in reset. The
   // first cycle after it is reset_end_cycle.
-  task automatic core_reset_assert();
-    @(posedge clk);
-    #1 rst_n = 1'b0;
+  // A reset that cuts a shift pulse short is the subject of its own test, so by default the
+  // reset is placed on an edge that starts no shift pulse
+  task automatic core_reset_assert(input bit in_shift_pulse = 1'b0);
+    for (int tries = 0; tries < 1000; tries++) begin
+      @(posedge clk);
+      #1;
+      if (in_shift_pulse ? cut_scan_enable === 1'b1 && cut_clk[0] === 1'b1 :
+          !(cut_scan_enable === 1'b1 && |cut_clk))
+        break;
+    end
+    rst_n = 1'b0;
   endtask
 
   task automatic core_reset_release();

@@ -1745,6 +1745,30 @@
     note($sformatf("%0d aborts across the run, each ABORTED within its bound", aborted));
   endtask
 
+  // Core reset asserted 1 ps after the clk edge that starts a shift pulse
+  task automatic test_core_reset_shift_pulse();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = long_config();
+    config_value.divider = 1;
+    configure(config_value);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    wait_scan_enable(1'b1, 4000);
+    wait_cycles(config_value.settle + 4);
+    core_reset_assert(1'b1);
+    session = 1'b0;
+    note("core reset asserted during a shift pulse");
+    wait_cycles(8);
+    core_reset_release();
+    check(!$isunknown(cut_clk), "cut_clk unknown after reset");
+    wait_occ_ready(400);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1759,6 +1783,7 @@
       "lbist_abort_last_cycle": test_abort_last_cycle();
       "lbist_abort_sweep": test_abort_sweep();
       "lbist_core_reset": test_core_reset();
+      "lbist_core_reset_shift_pulse": test_core_reset_shift_pulse();
       "lbist_tdr_reset": test_tdr_reset();
       "lbist_tdr_reset_handshake": test_tdr_reset_handshake();
       "lbist_tdr_protocol": test_tdr_protocol();
