@@ -559,9 +559,6 @@ package tb_lbist_model_pkg;
     chain_vec_t chain_mask;
   } run_config_t;
 
-  // Name that the harness's signature helper uses
-  typedef run_config_t lbist_config_t;
-
   // Care bit of a test cube
   typedef struct {
     int chain;
