@@ -1318,6 +1318,7 @@
     result_e result;
     status_t status;
     int trains_before[NUM_DOMAIN];
+    int shifts_before[NUM_DOMAIN];
     int trains_after;
     int requested;
     config_value = passing_config();
@@ -1351,6 +1352,8 @@
     if (!bypass) foreach (init_words[index]) u_tester.clock_edge(1'b1, init_words[index], value);
     repeat (4) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
     u_tester.clock_edge(1'b0, '0, value);
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      shifts_before[domain] = clock_report[domain].shift_pulses;
 
     // From the cycle the controller sees scan_en low to the last pulse of the capture that
     // was in progress, no chain may shift
@@ -1373,6 +1376,12 @@
     repeat (INIT_LEN + 200) u_tester.clock_edge(1'b1, channel_word_t'($urandom()), value);
     wait fork;
     wait_cycles(2 * NUM_DOMAIN * config_value.capture_timeout + 100);
+
+    // The permit stays low until scan_en is seen low again
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      check(clock_report[domain].shift_pulses == shifts_before[domain], $sformatf(
+            "domain %0d: %0d shift pulses after the protocol error with scan_en still high",
+            domain, clock_report[domain].shift_pulses - shifts_before[domain]));
     read_status(status);
     check(status.tester_protocol, "TESTER_PROTOCOL not set by a one-cycle scan_en drop");
     requested = 0;
@@ -1687,6 +1696,79 @@
     exit_tester(RESULT_ERROR, result);
   endtask
 
+  // ABORT at a sweep of points across a run, each one checked like abort_at
+  task automatic test_abort_sweep();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    longint start_cycle;
+    longint length;
+    int aborted;
+    bit error;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    config_value.shift_len = 16;
+    config_value.pattern_count = 3;
+    config_value.divider = 2;
+    configure(config_value);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    start_cycle = last_access_cycle - 2;
+    wait_done(lbist_watchdog(config_value) + 200, result);
+    session = 1'b0;
+    length = last_done_cycle - start_cycle;
+    note($sformatf("sweep over a run of %0d cycles", length));
+    aborted = 0;
+    for (longint offset = 2; offset < length; offset += 7) begin
+      note($sformatf("ABORT %0d cycles into the run", offset));
+      reg_write(REG_IRQ, 32'h1);
+      session = 1'b1;
+      monitor_clear++;
+      start_cycle = cycle + 4;
+      apb_write_at(start_cycle, REG_CMD, command(OP_START_LBIST), error);
+      check(!error, "START rejected");
+      apb_write_at(start_cycle + offset, REG_CMD, command(OP_ABORT), error);
+      wait_done(abort_bound(config_value, 1'b1) + 200, result);
+      session = 1'b0;
+      check(error ? result == RESULT_PASS : result == RESULT_ABORTED, $sformatf(
+            "ABORT %0d cycles into the run: %s, abort %s", offset, result.name(),
+            pick(error, "rejected", "accepted")));
+      if (!error) begin
+        aborted++;
+        check(last_done_cycle - start_cycle - offset <= abort_bound(config_value, 1'b1),
+              $sformatf("ABORT %0d cycles into the run posted after %0d cycles", offset,
+                        last_done_cycle - start_cycle - offset));
+      end
+      wait_occ_settled(1000);
+    end
+    note($sformatf("%0d aborts across the run, each ABORTED within its bound", aborted));
+  endtask
+
+  // Core reset asserted 1 ps after the clk edge that starts a shift pulse
+  task automatic test_core_reset_shift_pulse();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = long_config();
+    config_value.divider = 1;
+    configure(config_value);
+    session = 1'b1;
+    expect_accept(OP_START_LBIST);
+    wait_scan_enable(1'b1, 4000);
+    wait_cycles(config_value.settle + 4);
+    core_reset_assert(1'b1);
+    session = 1'b0;
+    note("core reset asserted during a shift pulse");
+    wait_cycles(8);
+    core_reset_release();
+    check(!$isunknown(cut_clk), "cut_clk unknown after reset");
+    wait_occ_ready(400);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1699,7 +1781,9 @@
       "lbist_status_clear": test_status_clear();
       "lbist_abort_shift", "lbist_abort_capture": test_abort(name == "lbist_abort_capture");
       "lbist_abort_last_cycle": test_abort_last_cycle();
+      "lbist_abort_sweep": test_abort_sweep();
       "lbist_core_reset": test_core_reset();
+      "lbist_core_reset_shift_pulse": test_core_reset_shift_pulse();
       "lbist_tdr_reset": test_tdr_reset();
       "lbist_tdr_reset_handshake": test_tdr_reset_handshake();
       "lbist_tdr_protocol": test_tdr_protocol();
