@@ -9,3 +9,4 @@ lint_off -rule WIDTHTRUNC -file "*dv/lbist/tb/*"
 
 // Clock periods are run-time variables, never zero
 lint_off -rule ZERODLY -file "*dv/lbist/tb/*"
+lint_off -rule ZERODLY -file "*dv/lbist/unit/*"

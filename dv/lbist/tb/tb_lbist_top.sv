@@ -349,6 +349,8 @@ module tb_lbist_top
     bit found;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    if ($value$plusargs("max_cycles=%d", watchdog_limit))
+      note($sformatf("cycle watchdog at %0d cycles", watchdog_limit));
     void'($urandom(test_seed));
     note($sformatf(
          "test %s seed %0d chains %0d in %0d out %0d domains %0d tdr %0b",

@@ -328,7 +328,7 @@
     reset_dut();
     wait_occ_ready(400);
     writable_table(table_value);
-    config_value = long_config();
+    config_value = long_config(1'b1);
     configure(config_value);
     kept = {};
     foreach (table_value[index]) begin
@@ -352,6 +352,11 @@
                       BUILD_HAS_TDR && index % 2 == 1);
       end
       reg_write(REG_IRQ_ENABLE, 32'h1);
+      if (round == 0) begin
+        status_t status;
+        read_status(status);
+        check(status.busy, "the run ended before the locked writes were done");
+      end
       if (round == 0) begin
         wait_done(lbist_watchdog(config_value) + 200, result);
         check(result == RESULT_PASS, $sformatf("locked run ended %s", result.name()));
@@ -1042,8 +1047,29 @@
   endtask
 
   task automatic test_domain_stop();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
     reset_dut();
     wait_occ_ready(400);
+
+    // A domain stopped while idle never reports test mode
+    config_value = passing_config();
+    config_value.capture_timeout = 64;
+    configure(config_value);
+    stop_domain(NUM_DOMAIN - 1, 1'b0);
+    wait_cycles(20);
+    start_run(config_value, result);
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == NUM_DOMAIN - 1, $sformatf(
+          "START with domain %0d stopped: %s source %0d", NUM_DOMAIN - 1, result.name(),
+          status.timeout_source));
+    note($sformatf("START with domain %0d stopped while idle: %s source %0d", NUM_DOMAIN - 1,
+                   result.name(), status.timeout_source));
+    start_domain(NUM_DOMAIN - 1);
+    wait_occ_settled(1000);
+    run_lbist(passing_config(), RESULT_PASS, result, misr);
     for (int round = 0; round < 3; round++)
       stopped_domain(round == 0 ? NUM_DOMAIN - 1 : 2 - round, round > 0, round == 2);
   endtask
@@ -1234,6 +1260,22 @@
     read_error(error_value);
     check(error_value.code == ERR_BUSY, $sformatf("START in the first cycle: code %0d",
                                                   error_value.code));
+    wait_poweron(config_value, 1'b1);
+
+    // POWERON reads its reset value in the first cycle, with autostart high and low
+    for (int level = 1; level >= 0; level--) begin
+      autostart = level;
+      reset_with_access(1'b0, REG_POWERON, '0, value, error);
+      check(!error && value == 0, $sformatf(
+            "POWERON 0x%08h in the first cycle after reset, autostart %0d", value, level));
+      wait_cycles(2);
+      reg_read(REG_POWERON, value);
+      check(value[0] == level, $sformatf("POWERON.AUTOSTART %0b after the first cycle, tie %0d",
+                                         value[0], level));
+      if (level) wait_poweron(config_value, 1'b1);
+    end
+    autostart = 1'b1;
+    reset_dut();
     wait_poweron(config_value, 1'b1);
 
     // A configuration write in the first cycle: LOCKED; a STATUS read there: BUSY
@@ -1707,10 +1749,11 @@
     bit error;
     reset_dut();
     wait_occ_ready(400);
-    config_value = passing_config();
+    config_value = default_config();
     config_value.shift_len = 16;
     config_value.pattern_count = 3;
     config_value.divider = 2;
+    config_value.signature = expected_signature(config_value);
     configure(config_value);
     session = 1'b1;
     expect_accept(OP_START_LBIST);
@@ -1769,6 +1812,124 @@
     run_lbist(passing_config(), RESULT_PASS, result, misr);
   endtask
 
+  // Clock switch time: a switch needs at most four falling edges of each clock and two clk
+  // cycles
+  function automatic longint switch_cycles();
+    return (4 * longint'(u_tester.period) + 4 * clk_period + clk_period - 1) / clk_period + 2;
+  endfunction
+
+  // ENTER with a domain clock stopped: TIMEOUT naming it, back on clk in IDLE, in bounded time
+  task automatic test_enter_timeout();
+    lbist_config_t config_value;
+    result_e result;
+    status_t status;
+    longint accepted;
+    longint bound;
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    config_value.capture_timeout = 64;
+    configure(config_value);
+    for (int round = 0; round < 2; round++) begin
+      int domain;
+      domain = round == 0 ? NUM_DOMAIN - 1 : 0;
+      stop_domain(domain, round == 1);
+      wait_cycles(20);
+      reg_write(REG_IRQ, 32'h1);
+      u_tester.run_clock();
+      session = 1'b1;
+      expect_accept(round == 0 ? OP_ENTER_COMPRESSION : OP_ENTER_BYPASS);
+      accepted = last_access_cycle - 2;
+      bound = 2 * switch_cycles() + 2 * (config_value.capture_timeout + 2) + 16;
+      wait_done(bound + 400, result);
+      session = 1'b0;
+      read_status(status);
+      check(result == RESULT_TIMEOUT && status.timeout_source == domain &&
+            status.mode == MODE_IDLE && !status.codec_scan, $sformatf(
+            "ENTER with domain %0d stopped: %s source %0d MODE %s CODEC_SCAN %0b", domain,
+            result.name(), status.timeout_source, status.mode.name(), status.codec_scan));
+      check(last_done_cycle - accepted <= bound, $sformatf(
+            "ENTER time-out posted %0d cycles after acceptance, bound %0d",
+            last_done_cycle - accepted, bound));
+      note($sformatf("ENTER with domain %0d stopped: %s after %0d cycles (bound %0d)", domain,
+                     result.name(), last_done_cycle - accepted, bound));
+      u_tester.stop_clock(1'b0);
+      start_domain(domain);
+      wait_occ_settled(1000);
+    end
+  endtask
+
+  // Shift timing: L shifts a phase, one every D clk cycles, at the stated cycles
+  task automatic test_shift_timing();
+    lbist_config_t config_value;
+    result_e result;
+    logic [MISR_W-1:0] misr;
+    longint rises[$];
+    longint falls[$];
+    longint shifts[$];
+    int unsigned divider_values[4] = '{1, 2, 4, 8};
+    reset_dut();
+    wait_occ_ready(400);
+    foreach (divider_values[index]) begin
+      config_value = default_config();
+      config_value.divider = divider_values[index];
+      config_value.settle = 3;
+      config_value.pattern_count = 2;
+      config_value.signature = expected_signature(config_value);
+      rises = {};
+      falls = {};
+      shifts = {};
+      fork
+        begin
+          fork
+            forever begin
+              @(cut_scan_enable);
+              if (cut_scan_enable === 1'b1) rises.push_back($time);
+              else falls.push_back($time);
+            end
+            forever begin
+              @(posedge cut_clk[0]);
+              if (cut_scan_enable === 1'b1 || (falls.size() > 0 && falls[$] == $time))
+                shifts.push_back($time);
+            end
+          join_none
+          run_lbist(config_value, RESULT_PASS, result, misr);
+          disable fork;
+        end
+      join
+      check(rises.size() == config_value.pattern_count + 1 && falls.size() == rises.size() &&
+            shifts.size() == rises.size() * config_value.shift_len, $sformatf(
+            "D %0d: %0d phases and %0d shifts", config_value.divider, rises.size(),
+            shifts.size()));
+      for (int phase = 0; phase < rises.size() && shifts.size() == rises.size() *
+           config_value.shift_len; phase++) begin
+        longint first;
+        first = shifts[phase*config_value.shift_len];
+        note($sformatf("D %0d phase %0d: first shift %0d ps after the scan enable rose",
+                       config_value.divider, phase, first - rises[phase]));
+
+        // A shift in cycle c clocks at the edge that ends cycle c
+        check(first - rises[phase] == (config_value.settle + config_value.divider) * clk_period,
+              $sformatf("D %0d phase %0d: first shift %0d ps after the scan enable rose",
+                        config_value.divider, phase, first - rises[phase]));
+        check(shifts[(phase+1)*config_value.shift_len-1] == falls[phase], $sformatf(
+              "D %0d phase %0d: last shift %0d ps before the scan enable fell",
+              config_value.divider, phase,
+              falls[phase] - shifts[(phase+1)*config_value.shift_len-1]));
+        for (int j = 1; j < config_value.shift_len; j++)
+          check(shifts[phase*config_value.shift_len+j] - shifts[phase*config_value.shift_len+j-1]
+                == config_value.divider * clk_period, $sformatf(
+                "D %0d phase %0d: shift %0d came %0d ps after the previous one",
+                config_value.divider, phase, j, shifts[phase*config_value.shift_len+j] -
+                shifts[phase*config_value.shift_len+j-1]));
+        check(falls[phase] - rises[phase] ==
+              (config_value.settle + config_value.shift_len * config_value.divider) * clk_period,
+              $sformatf("D %0d phase %0d: scan enable high for %0d ps", config_value.divider,
+                        phase, falls[phase] - rises[phase]));
+      end
+    end
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1803,6 +1964,8 @@
       "lbist_scan_en_drop_compression", "lbist_scan_en_drop_bypass":
       test_scan_en_drop(name == "lbist_scan_en_drop_bypass");
       "lbist_switch_timeout": test_switch_timeout();
+      "lbist_enter_timeout": test_enter_timeout();
+      "lbist_shift_timing": test_shift_timing();
       "lbist_watchdog": test_watchdog();
       default: found = 1'b0;
     endcase
