@@ -62,7 +62,7 @@ OCC_UNIT_SOURCES = [
 ]
 
 # C++ optimization of the generated model
-MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 ERROR_LINE = re.compile(r"^\[\d+\] ERROR: ", re.M)
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED) ([^\s:]+)(?:: (.*))?")
@@ -157,7 +157,7 @@ def verilate_command(config, out):
 
 def compile_command(out):
     """Make command that compiles a verilated configuration."""
-    return ["make", "-C", str(Path(out) / "obj"), "-f", "Vtb.mk"] + MAKE_OPTIONS
+    return ["make", "-C", str(Path(out) / "obj"), "-f", "Vtb.mk"] + MAKE_FLAGS.split()
 
 
 def binary_path(out):
