@@ -82,26 +82,13 @@ module rl_bira_pivot
   logic choice_two_rows;
   logic [STORE_CELLS-1:0] choice_columns;
 
-  // Combination search
-  logic [COMBOS-1:0] feasible;
-  logic [COMBOS-1:0][STORE_CELLS-1:0] combo_columns;
-  logic [COMBOS-1:0] combo_two_rows;
-  logic [COMBOS-1:0] combo_legal;
-  logic [COMBOS-1:0][STORE_CELLS-1:0] combo_uncovered;
-  logic [COMBOS-1:0][CELL_COUNT_W-1:0] combo_columns_needed;
-  logic search_found;
-  logic [COMBO_W-1:0] search_combo;
-
-  // Allocation build
-  logic [ADDR_W-1:0] first_row;
-  logic [ADDR_W-1:0] second_row;
-  logic [PHYS_COL_W-1:0] first_column;
-  logic [PHYS_COL_W-1:0] second_column;
-  logic first_column_valid;
-  logic second_column_valid;
-  spare_row_t [SPARE_ROWS-1:0] final_row;
-  spare_col_t [SPARE_COLS-1:0] final_col;
-  logic placed;
+  // Chosen assignment of one memory
+  typedef struct packed {
+    logic                   found;
+    logic [COMBO_W-1:0]     combo;
+    logic                   two_rows;
+    logic [STORE_CELLS-1:0] columns;
+  } choice_t;
 
   // Compare the stored cells pairwise
   always_ff @(posedge clk) begin
@@ -128,50 +115,61 @@ module rl_bira_pivot
     end
   end
 
-  // Try every assignment of the free spare rows
-  always_comb begin
+  // Try every assignment of the free spare rows and take the first feasible one
+  function automatic choice_t first_feasible(
+      cell_t [STORE_CELLS-1:0] entry, match_matrix_t row_same, match_matrix_t column_same,
+      logic [SPARE_COUNT_W-1:0] rows_free, logic [SPARE_COUNT_W-1:0] cols_free);
+    logic [COMBOS-1:0] feasible;
+    logic [COMBOS-1:0][STORE_CELLS-1:0] combo_columns;
+    logic [COMBOS-1:0] combo_two_rows;
+    logic [COMBOS-1:0] combo_legal;
+    logic [COMBOS-1:0][STORE_CELLS-1:0] combo_uncovered;
+    logic [COMBOS-1:0][CELL_COUNT_W-1:0] combo_columns_needed;
+    choice_t choice;
+
     for (int combo = 0; combo < COMBOS; combo++) begin
       for (int slot = 0; slot < STORE_CELLS; slot++) begin
-        combo_uncovered[combo][slot] = match_state.entry[slot].valid;
+        combo_uncovered[combo][slot] = entry[slot].valid;
         if (combo != 0) begin
           combo_uncovered[combo][slot] = combo_uncovered[combo][slot] &&
-              !row_equal[slot][COMBO_FIRST[combo]] && !row_equal[slot][COMBO_SECOND[combo]];
+              !row_same[slot][COMBO_FIRST[combo]] && !row_same[slot][COMBO_SECOND[combo]];
         end
       end
-      combo_two_rows[combo] = (combo != 0) && !row_equal[COMBO_FIRST[combo]][COMBO_SECOND[combo]];
+      combo_two_rows[combo] = (combo != 0) && !row_same[COMBO_FIRST[combo]][COMBO_SECOND[combo]];
       if (combo == 0) begin
         combo_legal[combo] = 1'b1;
       end else begin
-        combo_legal[combo] = match_state.entry[COMBO_FIRST[combo]].valid &&
-            match_state.entry[COMBO_SECOND[combo]].valid &&
-            (match_rows_free >= (combo_two_rows[combo] ? SPARE_COUNT_W'(2) : SPARE_COUNT_W'(1)));
+        combo_legal[combo] = entry[COMBO_FIRST[combo]].valid &&
+            entry[COMBO_SECOND[combo]].valid &&
+            (rows_free >= (combo_two_rows[combo] ? SPARE_COUNT_W'(2) : SPARE_COUNT_W'(1)));
       end
       combo_columns_needed[combo] = '0;
       for (int slot = 0; slot < STORE_CELLS; slot++) begin
         combo_columns[combo][slot] = combo_uncovered[combo][slot];
         for (int earlier = 0; earlier < slot; earlier++) begin
           combo_columns[combo][slot] = combo_columns[combo][slot] &&
-              !(combo_uncovered[combo][earlier] && column_equal[slot][earlier]);
+              !(combo_uncovered[combo][earlier] && column_same[slot][earlier]);
         end
         combo_columns_needed[combo] = combo_columns_needed[combo] +
             CELL_COUNT_W'(combo_columns[combo][slot]);
       end
       feasible[combo] = combo_legal[combo] &&
-          (combo_columns_needed[combo] <= CELL_COUNT_W'(match_cols_free));
+          (combo_columns_needed[combo] <= CELL_COUNT_W'(cols_free));
     end
-  end
 
-  // Take the first feasible assignment
-  always_comb begin
-    search_found = 1'b0;
-    search_combo = '0;
+    // Take the first feasible assignment
+    choice.found = 1'b0;
+    choice.combo = '0;
     for (int combo = COMBOS - 1; combo >= 0; combo--) begin
       if (feasible[combo]) begin
-        search_found = 1'b1;
-        search_combo = COMBO_W'(combo);
+        choice.found = 1'b1;
+        choice.combo = COMBO_W'(combo);
       end
     end
-  end
+    choice.two_rows = combo_two_rows[choice.combo];
+    choice.columns  = combo_columns[choice.combo];
+    return choice;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,50 +179,52 @@ module rl_bira_pivot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (match_valid) begin
-      choice_memory <= match_memory;
-      choice_state <= match_state;
-      choice_found <= search_found;
-      choice_combo <= search_combo;
-      choice_two_rows <= combo_two_rows[search_combo];
-      choice_columns <= combo_columns[search_combo];
-    end
-  end
+  // Pick the lines of the chosen assignment and place them in free spares
+  function automatic repair_t place_lines(
+      cell_t [STORE_CELLS-1:0] entry, spare_row_t [SPARE_ROWS-1:0] spare_row,
+      spare_col_t [SPARE_COLS-1:0] spare_col, logic found, logic [COMBO_W-1:0] combo_index,
+      logic two_rows, logic [STORE_CELLS-1:0] columns);
+    logic [ADDR_W-1:0] first_row;
+    logic [ADDR_W-1:0] second_row;
+    logic [PHYS_COL_W-1:0] first_column;
+    logic [PHYS_COL_W-1:0] second_column;
+    logic first_column_valid;
+    logic second_column_valid;
+    spare_row_t [SPARE_ROWS-1:0] final_row;
+    spare_col_t [SPARE_COLS-1:0] final_col;
+    logic placed;
 
-  // Pick the lines of the chosen assignment
-  always_comb begin
     first_row  = '0;
     second_row = '0;
     for (int combo = 1; combo < COMBOS; combo++) begin
-      if (choice_combo == COMBO_W'(combo)) begin
-        first_row  = choice_state.entry[COMBO_FIRST[combo]].row;
-        second_row = choice_state.entry[COMBO_SECOND[combo]].row;
+      if (combo_index == COMBO_W'(combo)) begin
+        first_row  = entry[COMBO_FIRST[combo]].row;
+        second_row = entry[COMBO_SECOND[combo]].row;
       end
     end
+
+    // Pick the first two columns left uncovered
     first_column = '0;
     second_column = '0;
     first_column_valid = 1'b0;
     second_column_valid = 1'b0;
     for (int slot = 0; slot < STORE_CELLS; slot++) begin
-      if (choice_columns[slot]) begin
+      if (columns[slot]) begin
         if (!first_column_valid) begin
-          first_column = choice_state.entry[slot].column;
+          first_column = entry[slot].column;
           first_column_valid = 1'b1;
         end else if (!second_column_valid) begin
-          second_column = choice_state.entry[slot].column;
+          second_column = entry[slot].column;
           second_column_valid = 1'b1;
         end
       end
     end
-  end
 
-  // Place the new lines in free spares
-  always_comb begin
-    final_row = choice_state.spare_row;
-    final_col = choice_state.spare_col;
+    // Place them
+    final_row = spare_row;
+    final_col = spare_col;
     placed = 1'b0;
-    if (choice_found && (choice_combo != '0)) begin
+    if (found && (combo_index != '0)) begin
       placed = 1'b0;
       for (int spare = 0; spare < SPARE_ROWS; spare++) begin
         if (!placed && (final_row[spare].state == SPARE_FREE)) begin
@@ -233,7 +233,7 @@ module rl_bira_pivot
           placed = 1'b1;
         end
       end
-      if (choice_two_rows) begin
+      if (two_rows) begin
         placed = 1'b0;
         for (int spare = 0; spare < SPARE_ROWS; spare++) begin
           if (!placed && (final_row[spare].state == SPARE_FREE)) begin
@@ -244,7 +244,7 @@ module rl_bira_pivot
         end
       end
     end
-    if (choice_found && first_column_valid) begin
+    if (found && first_column_valid) begin
       placed = 1'b0;
       for (int spare = 0; spare < SPARE_COLS; spare++) begin
         if (!placed && (final_col[spare].state == SPARE_FREE)) begin
@@ -254,7 +254,7 @@ module rl_bira_pivot
         end
       end
     end
-    if (choice_found && second_column_valid) begin
+    if (found && second_column_valid) begin
       placed = 1'b0;
       for (int spare = 0; spare < SPARE_COLS; spare++) begin
         if (!placed && (final_col[spare].state == SPARE_FREE)) begin
@@ -264,9 +264,26 @@ module rl_bira_pivot
         end
       end
     end
+    return allocation_of(final_row, final_col);
+  endfunction
+
+  // Search only in the cycle that loads the stage, so that simulation skips the search in
+  // every other cycle. Synthesis builds the same logic as for a combinational block.
+  always_ff @(posedge clk) begin : choice_stage
+    choice_t choice;
+    if (match_valid) begin
+      choice = first_feasible(match_state.entry, row_equal, column_equal, match_rows_free,
+                              match_cols_free);
+      choice_memory <= match_memory;
+      choice_state <= match_state;
+      choice_found <= choice.found;
+      choice_combo <= choice.combo;
+      choice_two_rows <= choice.two_rows;
+      choice_columns <= choice.columns;
+    end
   end
 
-  // Register the result
+  // Register the result, placing the lines only in the cycle that loads it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
@@ -278,7 +295,15 @@ module rl_bira_pivot
       if (choice_valid) begin
         done_memory <= choice_memory;
         done_repairable <= choice_found && !choice_state.unrepairable;
-        done_allocation <= allocation_of(final_row, final_col);
+        done_allocation <= place_lines(
+            choice_state.entry,
+            choice_state.spare_row,
+            choice_state.spare_col,
+            choice_found,
+            choice_combo,
+            choice_two_rows,
+            choice_columns
+        );
       end
     end
   end
