@@ -54,10 +54,7 @@ module rl_ora_arb
   // Grant stage
   logic [NUM_MEM-1:0] request;
   logic [NUM_MEM-1:0] request_above;
-  logic [DATA_W-1:0] pick_above;
-  logic [DATA_W-1:0] pick_any;
   logic grant;
-  lane_t grant_lane;
   lane_t last_lane;
   logic grant_valid;
   lane_t grant_held;
@@ -72,13 +69,6 @@ module rl_ora_arb
   logic load_ready;
 
   // Event stage
-  arb_bits_t first_bit;
-  arb_bits_t second_bit;
-  logic [BIT_W-1:0] first_index;
-  logic [BIT_W-1:0] second_index;
-  logic [ADDR_W-1:0] column_mask;
-  logic [PHYS_COL_W-1:0] column_address;
-  fail_event_t event_next;
   logic event_valid_q;
   logic event_sent;
   logic event_single;
@@ -98,11 +88,6 @@ module rl_ora_arb
   logic [COUNT_W-1:0][ARB_W-1:0] expand_retest_fail;
   logic expand_ready;
   logic expand_fire;
-  arb_bits_t pick_bit;
-  logic [BIT_W-1:0] pick_index;
-  logic pick_read_fail;
-  logic [COUNT_W-1:0] pick_retests;
-  record_t record_next;
 
   // Record stage
   logic record_last;
@@ -122,30 +107,21 @@ module rl_ora_arb
   end
 
   // Pick round robin after the last grant
-  assign pick_above = lowest_one(DATA_W'(request_above));
-  assign pick_any = lowest_one(DATA_W'(request));
-  assign grant = |request;
-  assign grant_lane = (|request_above) ? lane_t'(one_hot_index(
-      pick_above
-  )) : lane_t'(one_hot_index(
-      pick_any
-  ));
+  function automatic lane_t next_lane(logic [NUM_MEM-1:0] any, logic [NUM_MEM-1:0] above);
+    logic [DATA_W-1:0] pick_above;
+    logic [DATA_W-1:0] pick_any;
 
+    // Prefer the lowest request above the last grant
+    pick_above = lowest_one(DATA_W'(above));
+    pick_any   = lowest_one(DATA_W'(any));
+    return (|above) ? lane_t'(one_hot_index(pick_above)) : lane_t'(one_hot_index(pick_any));
+  endfunction
+
+  assign grant = |request;
   assign grant_ready = !grant_valid || load_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_valid <= 1'b0;
-      grant_held  <= '0;
-      last_lane   <= '0;
-    end else if (grant_ready) begin
-      grant_valid <= grant;
-      if (grant) begin
-        grant_held <= grant_lane;
-        last_lane  <= grant_lane;
-      end
-    end
-  end
+  // Load the granted head when the event stage takes the loaded one
+  assign load_ready = !load_valid || event_ready_stage;
 
   // Take the granted head into the load stage
   always_comb begin
@@ -153,7 +129,24 @@ module rl_ora_arb
     take[grant_held] = grant_valid && load_ready;
   end
 
-  assign load_ready = !load_valid || event_ready_stage;
+  // The lane, the event and the record are built by functions called inside the register
+  // process of their stage, so that simulation evaluates them only in the cycles that load
+  // the stage. Synthesis builds the same logic as for combinational blocks.
+  always_ff @(posedge clk) begin : grant_stage
+    lane_t grant_lane;
+    if (!rst_n) begin
+      grant_valid <= 1'b0;
+      grant_held  <= '0;
+      last_lane   <= '0;
+    end else if (grant_ready) begin
+      grant_valid <= grant;
+      if (grant) begin
+        grant_lane = next_lane(request, request_above);
+        grant_held <= grant_lane;
+        last_lane  <= grant_lane;
+      end
+    end
+  end
 
   // Bits that failed the read or, with retest, any retest
   always_comb begin
@@ -186,24 +179,33 @@ module rl_ora_arb
   end
 
   // Find the first two failing bits for the event
-  assign first_bit = ARB_W'(lowest_one(DATA_W'(load_read.fail)));
-  assign second_bit = ARB_W'(second_one(DATA_W'(load_read.fail)));
-  assign first_index = one_hot_index(DATA_W'(first_bit)) | load_read.info.position;
-  assign second_index = one_hot_index(DATA_W'(second_bit));
-  assign column_mask = ~(ADDR_W'('1) << load_mux);
-  assign column_address = PHYS_COL_W'(load_read.info.address & column_mask);
+  function automatic fail_event_t event_of(lane_t lane, arb_bits_t fail, logic [BIT_W-1:0] position,
+                                           logic [ADDR_W-1:0] address,
+                                           logic [MUX_LOG2_W-1:0] mux_log2);
+    arb_bits_t first_bit;
+    arb_bits_t second_bit;
+    logic [BIT_W-1:0] first_index;
+    logic [BIT_W-1:0] second_index;
+    logic [PHYS_COL_W-1:0] column_address;
+    fail_event_t event_next;
 
-  always_comb begin
-    event_next.memory = MEM_ID_W'(load_lane);
-    event_next.row = load_read.info.address >> load_mux;
-    event_next.column = (PHYS_COL_W'(first_index) << load_mux) | column_address;
+    first_bit = ARB_W'(lowest_one(DATA_W'(fail)));
+    second_bit = ARB_W'(second_one(DATA_W'(fail)));
+    first_index = one_hot_index(DATA_W'(first_bit)) | position;
+    second_index = one_hot_index(DATA_W'(second_bit));
+    column_address = PHYS_COL_W'(address & ~(ADDR_W'('1) << mux_log2));
+
+    event_next.memory = MEM_ID_W'(lane);
+    event_next.row = address >> mux_log2;
+    event_next.column = (PHYS_COL_W'(first_index) << mux_log2) | column_address;
     event_next.column_second = '0;
     event_next.bit_count = 2'd1;
     if (|second_bit) begin
-      event_next.column_second = (PHYS_COL_W'(second_index) << load_mux) | column_address;
-      event_next.bit_count = three_or_more(DATA_W'(load_read.fail)) ? 2'd3 : 2'd2;
+      event_next.column_second = (PHYS_COL_W'(second_index) << mux_log2) | column_address;
+      event_next.bit_count = three_or_more(DATA_W'(fail)) ? 2'd3 : 2'd2;
     end
-  end
+    return event_next;
+  endfunction
 
   // Hold the event until rl_bira takes it. A suspect serial read sends no event.
   assign event_advance = event_valid_q && (event_sent || event_ready || event_read.info.suspect)
@@ -222,10 +224,13 @@ module rl_ora_arb
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin : event_stage
+    fail_event_t event_next;
     if (load_valid && event_ready_stage) begin
+      event_next = event_of(load_lane, load_read.fail, load_read.info.position,
+                            load_read.info.address, load_mux);
       event_data   <= event_next;
-      event_single <= !(|second_bit);
+      event_single <= (event_next.bit_count == 2'd1);
       event_lane   <= load_lane;
       event_read   <= load_read;
     end
@@ -249,7 +254,8 @@ module rl_ora_arb
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin : expand_stage
+    arb_bits_t pick_bit;
     if (event_advance && expand_ready) begin
       expand_lane <= event_lane;
       expand_info <= event_read.info;
@@ -258,47 +264,52 @@ module rl_ora_arb
       expand_retest_fail <= event_read.retest_fail;
       remaining <= event_read.fail;
     end else if (expand_fire) begin
+      pick_bit = ARB_W'(lowest_one(DATA_W'(remaining)));
       remaining <= remaining & ~pick_bit;
     end
   end
 
   // Encode the picked bit and its retest results
-  assign pick_bit = ARB_W'(lowest_one(DATA_W'(remaining)));
-  assign pick_index = one_hot_index(DATA_W'(pick_bit)) | expand_info.position;
-  assign pick_read_fail = |(pick_bit & expand_read_fail);
+  function automatic record_t record_of(
+      lane_t lane, read_info_t info, logic [RETEST_W-1:0] received, arb_bits_t read_fail,
+      logic [COUNT_W-1:0][ARB_W-1:0] retest_fail, arb_bits_t pick_bit);
+    logic [BIT_W-1:0] pick_index;
+    logic pick_read_fail;
+    logic [COUNT_W-1:0] pick_retests;
+    record_t record_next;
 
-  always_comb begin
+    pick_index = one_hot_index(DATA_W'(pick_bit)) | info.position;
+    pick_read_fail = |(pick_bit & read_fail);
     for (int plane = 0; plane < COUNT_W; plane++) begin
-      pick_retests[plane] = |(pick_bit & expand_retest_fail[plane]);
+      pick_retests[plane] = |(pick_bit & retest_fail[plane]);
     end
-  end
 
-  always_comb begin
     record_next = '0;
-    record_next.memory = MEM_ID_W'(expand_lane);
-    record_next.address = expand_info.address;
+    record_next.memory = MEM_ID_W'(lane);
+    record_next.address = info.address;
     record_next.bit_index = pick_index;
-    record_next.element = expand_info.element;
-    record_next.op_index = expand_info.op_index;
-    record_next.background = expand_info.background;
-    record_next.second = expand_info.second;
-    record_next.shift_right = expand_info.shift_right;
-    record_next.serial = MEM_TABLE[expand_lane].serial;
-    record_next.suspect = expand_info.suspect;
+    record_next.element = info.element;
+    record_next.op_index = info.op_index;
+    record_next.background = info.background;
+    record_next.second = info.second;
+    record_next.shift_right = info.shift_right;
+    record_next.serial = MEM_TABLE[lane].serial;
+    record_next.suspect = info.suspect;
     record_next.retest_class = CLASS_NONE;
-    if (expand_info.retest_mode) begin
+    if (info.retest_mode) begin
       record_next.repeat_count = REPEAT_W'(pick_retests);
       if (!pick_read_fail) begin
         // A retest-only bit has no failing read, so its count starts at its first retest
         record_next.repeat_count = REPEAT_W'(pick_retests) - 1'b1;
         record_next.retest_class = CLASS_RETEST_ONLY;
-      end else if (pick_retests == expand_received) begin
+      end else if (pick_retests == received) begin
         record_next.retest_class = CLASS_STABLE;
       end else begin
         record_next.retest_class = CLASS_INTERMITTENT;
       end
     end
-  end
+    return record_next;
+  endfunction
 
   // Offer records to the log, free the lane entry after its last one
   assign record_stage_ready = !record_valid || record_ready;
@@ -313,7 +324,15 @@ module rl_ora_arb
 
   always_ff @(posedge clk) begin
     if (expand_fire) begin
-      record <= record_next;
+      record <= record_of(
+          expand_lane,
+          expand_info,
+          expand_received,
+          expand_read_fail,
+          expand_retest_fail,
+          ARB_W'(lowest_one(
+              DATA_W'(remaining)))
+      );
       record_last <= expand_last;
       record_lane <= expand_lane;
     end
