@@ -164,37 +164,36 @@ module rl_ora_store
   assign update_ptr = open_ptr[update_side];
   assign update_write = arrive_valid && arrive_retest && retest_on && open_valid[update_side];
 
+  // Each bit counts in its own column of the planes, so one half adder per plane adds the
+  // arriving vector to all columns at once
   always_comb begin
+    lane_bits_t carry;
+    carry = arrive_vector;
     for (int plane = 0; plane < COUNT_W; plane++) begin
       update_counts[plane] = rows[row_of(update_ptr, ENTRY_SHIFT'(plane+1))];
-    end
-    for (int bit_index = 0; bit_index < LANE_W; bit_index++) begin
-      logic [COUNT_W-1:0] count;
-      for (int plane = 0; plane < COUNT_W; plane++) begin
-        count[plane] = update_counts[plane][bit_index];
-      end
-      count = count + COUNT_W'(arrive_vector[bit_index]);
-      for (int plane = 0; plane < COUNT_W; plane++) begin
-        counts_sum[plane][bit_index] = count[plane];
-      end
+      counts_sum[plane] = update_counts[plane] ^ carry;
+      carry = update_counts[plane] & carry;
     end
   end
 
-  // Write rows as the data arrive, before the compare is known
+  // Write rows as the data arrive, before the compare is known. The outer condition changes
+  // nothing in hardware and keeps simulation out of the row loop in idle cycles.
   always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      if (!retest_on) begin
-        if (new_write && new_ptr == PTR_W'(row)) begin
-          rows[row] <= arrive_vector;
+    if (new_write || update_write) begin
+      for (int row = 0; row < ROWS; row++) begin
+        if (!retest_on) begin
+          if (new_write && new_ptr == PTR_W'(row)) begin
+            rows[row] <= arrive_vector;
+          end
+        end else if (row % ENTRY_ROWS == 0) begin
+          if (new_write && new_ptr == PTR_W'(row / ENTRY_ROWS)) begin
+            rows[row] <= arrive_vector;
+          end
+        end else if (new_write && new_ptr == PTR_W'(row / ENTRY_ROWS)) begin
+          rows[row] <= '0;
+        end else if (update_write && update_ptr == ENTRY_W'(row / ENTRY_ROWS)) begin
+          rows[row] <= counts_sum[(row%ENTRY_ROWS+COUNT_W-1)%COUNT_W];
         end
-      end else if (row % ENTRY_ROWS == 0) begin
-        if (new_write && new_ptr == PTR_W'(row / ENTRY_ROWS)) begin
-          rows[row] <= arrive_vector;
-        end
-      end else if (new_write && new_ptr == PTR_W'(row / ENTRY_ROWS)) begin
-        rows[row] <= '0;
-      end else if (update_write && update_ptr == ENTRY_W'(row / ENTRY_ROWS)) begin
-        rows[row] <= counts_sum[(row%ENTRY_ROWS+COUNT_W-1)%COUNT_W];
       end
     end
   end
