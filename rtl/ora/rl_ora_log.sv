@@ -232,14 +232,17 @@ module rl_ora_log #(
     end
   end
 
-  // Entry contents
+  // Entry contents. The outer condition changes nothing in hardware and keeps simulation out
+  // of the entry loop in idle cycles.
   always_ff @(posedge clk) begin
-    for (int index = 0; index < FIFO_DEPTH; index++) begin
-      if (do_append && tail_select[index]) begin
-        entry_key[index] <= update_key;
-        entry_repeat[index] <= update_repeat;
-      end else if (do_merge && update_match[index]) begin
-        entry_repeat[index] <= merge_repeat;
+    if (do_append || do_merge) begin
+      for (int index = 0; index < FIFO_DEPTH; index++) begin
+        if (do_append && tail_select[index]) begin
+          entry_key[index] <= update_key;
+          entry_repeat[index] <= update_repeat;
+        end else if (do_merge && update_match[index]) begin
+          entry_repeat[index] <= merge_repeat;
+        end
       end
     end
   end
