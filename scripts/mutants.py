@@ -542,14 +542,14 @@ def run(args):
 
     def clean_build(config):
         # Build the dispatch of every test that a row names on this configuration, so that
-        # each mutant of the configuration shares the clean build's C++ for unchanged code
-        if config not in runner.UNITS:
-            names = {name for name, test_config, _ in tests if test_config == config}
-            problems = runner.select_tests(names, runner.selection_folder(
-                clean_args.build_dir / config))
-            if problems:
-                print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
-                return False
+        # each mutant of the configuration shares the clean build's C++ for unchanged code.
+        # A mutant build reads the generated sources of its clean build.
+        names = {name for name, test_config, _ in tests if test_config == config}
+        problems = runner.prepare_sources(config, runner.build_folder(clean_args, config),
+                                          names)
+        if problems:
+            print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
+            return False
         ok, seconds, detail, (verilate_cpu, compile_cpu), _ = run_build(
             commands[config], clean_args.build_dir / config, pool, runner)
         tally.add("clean verilate", verilate_cpu)

@@ -343,6 +343,27 @@ def selection_folder(out):
     return Path(out) / "dv" / "tests"
 
 
+def prepare_sources(config, out, names):
+    """Write the sources that a build reads from its own folder: the test sources with the
+    dispatch of the named tests only for a top-level build, the generated sources for a unit
+    build. The test runner and the mutant run both call this. Return the problems found."""
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    if config not in UNITS:
+        return select_tests(names, selection_folder(out))
+    if config not in UNIT_GENERATED:
+        return []
+    name, generator = UNIT_GENERATED[config]
+    log = out / "generate.log"
+    with open(log, "w") as handle:
+        code, _, _ = run_measured(generator + [str(out / name)], cwd=ROOT, stdout=handle,
+                                  stderr=subprocess.STDOUT)
+    if code == 0 and (out / name).exists():
+        return []
+    lines = log.read_text(errors="replace").splitlines()
+    return [f"{Path(generator[1]).name} failed ({(lines or ['no output'])[-1].strip()})"]
+
+
 def covered(args, config):
     """Return whether a configuration is built and run with coverage."""
     return args.coverage and config not in UNCOVERED_CONFIGS
@@ -422,28 +443,20 @@ def build(config, turn, args, jobs, names):
     out = build_folder(args, config)
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    if config in UNITS:
-        command = unit_command(config, out, args)
-    else:
-        command = top_command(config, out, args)
-        problems = select_tests(names, selection_folder(out))
-        if problems:
-            print(f"build {config}: FAILED, " + "; ".join(problems), flush=True)
-            return False, 0.0, 0.0
+    command = unit_command(config, out, args) if config in UNITS \
+        else top_command(config, out, args)
+    problems = prepare_sources(config, out, names)
+    if problems:
+        print(f"build {config}: FAILED, " + "; ".join(problems), flush=True)
+        return False, 0.0, 0.0
     queued = time.time()
     verilate_cpu = compile_cpu = 0.0
     token = jobs.acquire_in_turn(turn)
     start = time.time()
     try:
         with open(log, "w") as handle:
-            code = 0
-            if config in UNIT_GENERATED:
-                name, generator = UNIT_GENERATED[config]
-                code, _, _ = run_measured(generator + [str(out / name)], cwd=ROOT, stdout=handle,
-                                          stderr=subprocess.STDOUT)
-            if code == 0:
-                code, verilate_cpu, _ = run_measured(command, cwd=ROOT, stdout=handle,
-                                                     stderr=subprocess.STDOUT)
+            code, verilate_cpu, _ = run_measured(command, cwd=ROOT, stdout=handle,
+                                                 stderr=subprocess.STDOUT)
             verilated = time.time()
             if code == 0:
                 moved_options, moved = ([], 0) if config in UNITS else class_lists(out)
