@@ -281,7 +281,10 @@ module rl_ora_arb
     logic pick_read_fail;
     logic [COUNT_W-1:0] pick_retests;
     record_t record_next;
+    logic unused_ambiguous;
 
+    // Leave the ambiguity to the event path, which is the only one that reads it
+    unused_ambiguous = info.ambiguous;
     pick_index = one_hot_index(DATA_W'(pick_bit)) | info.position;
     pick_read_fail = |(pick_bit & read_fail);
     for (int plane = 0; plane < COUNT_W; plane++) begin
