@@ -443,3 +443,159 @@ that already carries flags, and found no case in which an exact read names a wro
      - None in the design, because an image does not record the evidence behind a flag. Known
        issues lists it.
      - not covered, no fix to test
+
+Review of the logic BIST and scan-compression plan
+--------------------------------------------------
+
+The plan of the logic BIST subsystem was reviewed before its specification by a reviewer who
+had no part in it and got only the requirements and the plan. Test names are those of the
+logic BIST test list (``dv/lbist/run/test_list.txt``, run by ``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - At power-on with no tester, ``scan_clk`` low, the ``scan_clk``-side select flop of the
+       codec clock mux kept its power-up value, the codec clock never started and autostart
+       ended in TIMEOUT on a good die.
+     - high
+     - The mux select flops, the codec reset synchronizer and the OCC control flops assert
+       their reset without a clock and release it on their own clock, and a reset selects
+       ``clk``.
+     - ``lbist_poweron_scan_stopped``, ``lbist_reset_tester_scan_low``,
+       ``lbist_reset_tester_scan_high``
+   * - L2
+     - A slow domain still in functional mode when shifting started got functional edges
+       ORed with shift pulses, and a domain clock that stopped mid-capture read a stale
+       toggle as a new request after a reset.
+     - high
+     - Four-phase level handshake for capture, OCC reports of test mode and idle, and the
+       controller shifts, leaves test mode and accepts a start only on those reports.
+     - ``lbist_slow_entry``, ``lbist_domain_stop``, ``lbist_tester_domain_stop``
+   * - L3
+     - One-pulse capture launches from the last shift, so it is no at-speed test, yet a
+       cycle-based transition fault model would credit it.
+     - medium
+     - One pulse is the static capture and two pulses the at-speed mode and power-on default.
+       The testbench's transition fault acts only on a pulse one period after a pulse of its
+       domain.
+     - ``lbist_transition_pulses``
+   * - L4
+     - The capture time of a slow domain is not known to the block, so a fixed watchdog
+       either times out a legal run or lets a tester raise ``scan_en`` early.
+     - medium
+     - A capture time-out register in ``clk`` cycles, used by the watchdog and stated as the
+       tester's wait.
+     - ``lbist_slow_domain``, ``lbist_watchdog``
+   * - L5
+     - With ``scan_en`` low for one ``scan_clk`` cycle the codec reopened the shift gate while
+       a domain was still capturing, so both gates of one OCC were open.
+     - medium
+     - A shift-permit level from the controller gates every shift-gate enable, and a rise of
+       ``scan_en`` during capture sets a sticky protocol error and cancels the remaining
+       requests.
+     - ``lbist_scan_en_drop_compression``, ``lbist_scan_en_drop_bypass``
+   * - L6
+     - Abort while busy was rejected as BUSY.
+     - low
+     - ABORT is accepted while busy and ends the command with one ABORTED status.
+     - ``lbist_abort_shift``, ``lbist_abort_capture``, ``lbist_abort_sweep``
+   * - L7
+     - With 8 chains and 16 channels each way, eight scan-out channels were undriven.
+     - low
+     - min(NUM_SCAN_IN, NUM_SCAN_OUT, NUM_CHAIN) bypass paths, unused outputs low.
+     - ``make lint`` and ``make elab`` (build ``lbist_wide``), ``bypass_data`` on ``wide``
+
+Review of the logic BIST specification
+--------------------------------------
+
+The specification was then read by a reviewer who did not write it, who worked the plan's
+cases and its own through it and recomputed its bounds (the primitive polynomials, the
+phase-shifter separation and the rank reached by the injectors were computed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The power-on START was checked for OCC_NOT_READY in the first cycle after reset,
+       before the OCC reports had settled, so a good die could end with ERROR.
+     - high
+     - The power-on program checks codes 8 to 15 only, and its Test mode step waits for the
+       OCCs, bounded by CT.
+     - ``lbist_autostart_pass``, ``lbist_autostart_error``
+   * - R2
+     - A domain clock that stopped after the first of two pulses and restarted mid-shift in a
+       tester session passed the stale second pulse beside an open shift gate.
+     - high
+     - The OCC gates its functional enable with the request level itself, and after a capture
+       time-out in a tester session the permit stays low for the rest of the session.
+     - ``lbist_tester_domain_stop``
+   * - R3
+     - ABORT during ENTER or EXIT could overrun the abort bound or leave test mode raised in
+       IDLE, so every later START was rejected.
+     - high
+     - Such a command runs to its end and ABORTED only replaces PASS, with its own bound.
+     - ``lbist_abort_switch``
+   * - R4
+     - EXIT_TESTER during a tester capture met a request in flight with no stated outcome.
+     - medium
+     - The capture in progress ends first, then the switch.
+     - ``lbist_exit_in_capture``
+   * - R5
+     - The watchdog and the tester's wait counted CT per wait but not the cycles between
+       waits, so a legal slow run could time out.
+     - medium
+     - Each wait is defined from the cycle after the level change, and the formulas use
+       CT + 2 per wait.
+     - ``lbist_slow_domain``, ``lbist_watchdog``
+   * - R6
+     - A configuration write and a STATUS read in the first cycle after reset with
+       ``autostart`` high had no stated outcome.
+     - medium
+     - The write is rejected LOCKED, and BUSY reads 1 from that first cycle.
+     - ``lbist_autostart_first_cycle``
+   * - R7
+     - A core reset that selected ``clk`` at once during a ``clk`` high phase could send a
+       narrow pulse through an open shift gate.
+     - medium
+     - A reset clears both select flops at once and the ``clk`` side is enabled on its own
+       clock after the release.
+     - ``lbist_reset_tester_scan_low``
+   * - R8, R9
+     - Two readings of when the permit reopens after a protocol error, and of whether EXIT
+       ends ERROR after CLEAR_STATUS.
+     - low
+     - One rule each: the permit stays low until ``scan_en`` is seen low, and EXIT reads the
+       sticky bits when it completes.
+     - ``lbist_scan_en_drop_compression``, ``lbist_status_clear``
+   * - R10, R11, R13
+     - The TDR ERROR bit after a dropped update, a partial-strobe write to ERROR and the
+       storage of out-of-range DOMAIN_MASK bits were not stated.
+     - low
+     - Each stated.
+     - ``lbist_tdr_protocol``, ``lbist_register_access``
+   * - R12
+     - With two injectors per channel in bits 2 to 14 and 33 to 45, the initialization edges
+       of a 4-channel build reached only a 28-dimensional subspace of the register.
+     - low
+     - One injector per channel at bit floor(64 x k / NUM_SCAN_IN), rank 64 for every
+       channel count.
+     - ``compression_encoded``
+   * - R14
+     - The scan-out value at preamble edges, whether CAPTURES counts tester captures, and the
+       slowest ``scan_clk`` for a switch were not stated.
+     - low
+     - Each stated.
+     - ``compression_random``, ``lbist_switch_timeout``

@@ -177,3 +177,40 @@ Checks not yet run or not yet passing
        until placement. The full-size design is never placed, so hold, the fast corner and
        the reset paths are timed only in the parts of the layout build (``make pnr``), never
        at full size. Its cell count is over the budget (see Size of the block).
+
+Logic BIST subsystem
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - Coverage, proofs and layout of the subsystem not run
+     - Line, branch and cover-point coverage, the SymbiYosys proofs (pulse count and window
+       per OCC, gate exclusivity, bounded completion, TDR handshake), the slow- and
+       fast-corner timing with generated clocks and ``make pnr`` of the subsystem are the next
+       step and have not been run. ``make synth-lbist`` ran once on the way (see the README),
+       with the clocks declared at the ports only.
+   * - Raw controller levels at the OCC gate latches
+     - The OCC's functional-gate enable takes the controller's request level without a
+       synchronizer, so that a request withdrawn while the domain clock is stopped gives no
+       late pulse. In the normal handshake the term is masked by the OCC's own done flop, so
+       it changes the latch input only when a request is withdrawn after a time-out. A
+       withdrawal that meets a rising edge of a running but very slow domain clock could then
+       shorten a pulse. The layout constraints must carry false paths for these levels.
+   * - A failed clock switch can leave the codec clock off
+     - Each side of the codec clock mux starts only when the other side is fully clear. If
+       ``scan_clk`` stops within the first two of its edges of a switch that then times out,
+       the codec clock stays low (a clean stop, no glitch) until ``scan_clk`` runs again or a
+       core reset; the next START_LBIST then ends with TIMEOUT source 8 at its Test mode step.
+   * - The run watchdog is reached only by a fault
+     - Every wait of a run is bounded by CT, so a legal run ends before the watchdog W. The
+       watchdog test checks W's value and the TIMEOUT it posts with a run whose waits are long,
+       not a hung run.
+   * - ``occ_unit`` fails one check from a random initial state
+     - The OCC unit testbench counts the change of ``cut_clk`` at time 0, from its random
+       initial value, as a pulse of 0 ps and fails that one check. It passes from a zero
+       initial state. The test stays in the list as a known failure until its monitor ignores
+       time 0.
