@@ -9,7 +9,7 @@ module tb_rl_lbist_occ;
   localparam int WAIT_LIMIT = 2000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic dom_clk = 1'b0;
   logic codec_clk = 1'b0;
   logic shift_gate_en = 1'b0;
@@ -72,12 +72,17 @@ module tb_rl_lbist_occ;
 
   // Every cut_clk high phase is a whole half period of its source clock
   realtime rise_time;
+  bit risen = 1'b0;
   int narrow_pulses = 0;
 
-  always @(posedge cut_clk) rise_time = $realtime;
+  always @(posedge cut_clk) begin
+    rise_time = $realtime;
+    risen = 1'b1;
+  end
 
+  // A fall with no rise before it is the settling of a random initial state
   always @(negedge cut_clk) begin
-    if ($realtime - rise_time < CODEC_HALF - 2) begin
+    if (risen && $realtime - rise_time < CODEC_HALF - 2) begin
       narrow_pulses++;
       $display("FAIL narrow cut_clk pulse of %0t ps at %0t", $realtime - rise_time, $time);
     end
@@ -224,6 +229,9 @@ module tb_rl_lbist_occ;
     occ_bus.request   = 1'b0;
     occ_bus.two_pulse = 1'b1;
     $display("OCC unit test");
+
+    // Give the asynchronous resets an edge
+    #1 rst_n = 1'b0;
 
     // Reset release two domain edges after rst_n
     clk_cycles(4);
