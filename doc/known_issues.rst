@@ -209,8 +209,3 @@ Logic BIST subsystem
      - Every wait of a run is bounded by CT, so a legal run ends before the watchdog W. The
        watchdog test checks W's value and the TIMEOUT it posts with a run whose waits are long,
        not a hung run.
-   * - ``occ_unit`` fails one check from a random initial state
-     - The OCC unit testbench counts the change of ``cut_clk`` at time 0, from its random
-       initial value, as a pulse of 0 ps and fails that one check. It passes from a zero
-       initial state. The test stays in the list as a known failure until its monitor ignores
-       time 0.
