@@ -2,20 +2,32 @@
 # Lint every shipped build with Verilator and slang
 set -uo pipefail
 cd "$(dirname "$0")/.."
+source scripts/builds.sh
 mkdir -p build/lint
 
 # Lint one build with both tools, quietly, into its own log
 lint_build() {
   local build=$1
-  local list="rtl/rl_${build}.f"
+  local list top checkers waivers parameters
   local log="build/lint/${build}.log"
   local status=0
-  if ! verilator --lint-only -Wall lint/verilator_waivers.vlt -f "${list}" -f rtl/rl_checkers.f \
-    --top-module rl_top >"${log}" 2>&1; then
+  if ! build_setup "${build}"; then
+    echo "lint: ${build}: FAILED, unknown build"
+    return 1
+  fi
+  local verilator_parameters=() slang_parameters=()
+  local parameter
+  for parameter in "${parameters[@]}"; do
+    verilator_parameters+=("-G${parameter}")
+    slang_parameters+=(-G "${parameter}")
+  done
+  if ! verilator --lint-only -Wall "${waivers}" -f "${list}" -f "${checkers}" \
+    --top-module "${top}" "${verilator_parameters[@]}" >"${log}" 2>&1; then
     echo "lint: ${build}: verilator FAILED"
     status=1
   fi
-  if ! slang --quiet -f "${list}" -f rtl/rl_checkers.f --top rl_top >>"${log}" 2>&1; then
+  if ! slang --quiet -f "${list}" -f "${checkers}" --top "${top}" "${slang_parameters[@]}" \
+    >>"${log}" 2>&1; then
     echo "lint: ${build}: slang FAILED"
     status=1
   fi
