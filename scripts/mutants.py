@@ -18,8 +18,24 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-UNITS = ["access", "seq", "sched", "collar", "ora", "bira", "repair"]
 TOTAL = 30
+
+# Units of each block, which draws its own TOTAL rows. A memory BIST unit is its folder under
+# rtl/, a logic BIST unit the files listed for it.
+BLOCKS = {
+    "mbist": ["access", "seq", "sched", "collar", "ora", "bira", "repair"],
+    "lbist": ["lbist_access", "lbist_ctrl", "lbist_prpg", "lbist_compact", "lbist_occ"],
+}
+UNITS = [unit for units in BLOCKS.values() for unit in units]
+UNIT_FILES = {
+    "lbist_access": ["rl_lbist_apb.sv", "rl_lbist_regs.sv", "rl_lbist_tdr.sv",
+                     "rl_lbist_access.sv"],
+    "lbist_ctrl": ["rl_lbist_ctrl.sv", "rl_lbist_capture.sv", "rl_lbist_watchdog.sv",
+                   "rl_lbist_codec_clock.sv"],
+    "lbist_prpg": ["rl_lbist_prpg.sv"],
+    "lbist_compact": ["rl_lbist_compact.sv"],
+    "lbist_occ": ["rl_lbist_occ.sv"],
+}
 MAX_WAIVED = 2
 KEYS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
@@ -78,10 +94,21 @@ HEADER = (
     "# two rows do.\n"
     "# " + "\t".join(KEYS) + "\n"
 )
+def unit_files(unit):
+    """List the RTL files of a unit."""
+    if unit in UNIT_FILES:
+        return [ROOT / "rtl" / "lbist" / name for name in UNIT_FILES[unit]]
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+
+
+def block_of(unit):
+    return next(block for block, units in BLOCKS.items() if unit in units)
+
+
 def logic_lines(unit):
     """Count the non-blank, non-comment lines of a unit."""
     count = 0
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for path in unit_files(unit):
         for text in path.read_text().splitlines():
             stripped = text.strip()
             if stripped and not stripped.startswith("//"):
@@ -89,13 +116,14 @@ def logic_lines(unit):
     return count
 
 
-def shares():
-    """Split the mutant total over the units by size, largest remainder first."""
-    sizes = {unit: logic_lines(unit) for unit in UNITS}
+def shares(block):
+    """Split a block's mutant total over its units by size, largest remainder first."""
+    units = BLOCKS[block]
+    sizes = {unit: logic_lines(unit) for unit in units}
     total = sum(sizes.values())
     exact = {unit: TOTAL * size / total for unit, size in sizes.items()}
     result = {unit: int(value) for unit, value in exact.items()}
-    order = sorted(UNITS, key=lambda unit: exact[unit] - result[unit], reverse=True)
+    order = sorted(units, key=lambda unit: exact[unit] - result[unit], reverse=True)
     for unit in order[: TOTAL - sum(result.values())]:
         result[unit] += 1
     return result
@@ -104,7 +132,7 @@ def shares():
 def candidates(unit, kind):
     """List (file, line, old, new) for lines of a unit that one operator of the kind fits."""
     found = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for path in unit_files(unit):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
             if not code.strip() or SKIP.match(code):
@@ -139,13 +167,14 @@ def draw(args):
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
     next_id = max([int(row["id"]) for row in existing] + [0]) + 1
-    plan = shares()
-    units = args.units or UNITS
+    block_units = BLOCKS[args.block]
+    plan = shares(args.block)
+    units = args.units or block_units
     rows = []
     source = random_source(args.seed)
-    odd = [unit for unit in UNITS if plan[unit] % 2]
+    odd = [unit for unit in block_units if plan[unit] % 2]
     extra_control = set(odd[: (len(odd) + 1) // 2])
-    for unit in UNITS:
+    for unit in block_units:
         count = plan[unit]
         if unit not in units:
             continue
@@ -170,7 +199,8 @@ def draw(args):
                     "waiver": "",
                 })
                 next_id += 1
-        print(f"draw: {unit}: {count} mutants")
+        drawn = sum(1 for row in rows if row["unit"] == unit)
+        print(f"draw: {unit}: {drawn} of {count} mutants")
     os.unlink(source)
     write_table(existing + rows)
     print(f"draw: {len(rows)} rows added to {TABLE.relative_to(ROOT)}")
@@ -667,6 +697,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add rows drawn with shuf")
     draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--block", choices=list(BLOCKS), default="mbist")
     draw_parser.add_argument("--units", nargs="*")
     run_parser = sub.add_parser("run", help="run every row against its test")
     run_parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
