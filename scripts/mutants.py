@@ -254,13 +254,16 @@ def locate(row):
     return nearest[0], "", f"old text moved from line {wanted} to line {nearest[0]}"
 
 
-def load_runner():
-    """Import the test runner, so that mutants are built and judged as in the suite."""
-    path = ROOT / "dv" / "run" / "run_tests.py"
-    spec = importlib.util.spec_from_file_location("run_tests", path)
+def load_module(name, path):
+    spec = importlib.util.spec_from_file_location(name, path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module
+
+
+def load_runner():
+    """Import the test runner, so that mutants are built and judged as in the suite."""
+    return load_module("run_tests", ROOT / "dv" / "run" / "run_tests.py")
 
 
 def runner_args(build_dir, timeout):
@@ -312,6 +315,119 @@ def build_command(runner, config, args):
     return expand_lists(command) + VERILATOR_FLAGS
 
 
+class MemoryBistSuite:
+    """Builds, runs and judges memory BIST tests as dv/run/run_tests.py does."""
+
+    watchdog_plusarg = "+MAX_CYCLES"
+
+    def __init__(self):
+        self.runner = load_runner()
+        self.units = set(self.runner.UNITS)
+        self.wall_factor = self.runner.WALL_FACTOR
+
+    def args(self, build_dir, timeout):
+        return runner_args(build_dir, timeout)
+
+    def build_folder(self, args, config):
+        return self.runner.build_folder(args, config)
+
+    def command(self, config, args):
+        return build_command(self.runner, config, args)
+
+    def prepare(self, config, args, names):
+        """Write the test selection of a top-level build; return the problems found."""
+        if config in self.units:
+            return []
+        return self.runner.select_tests(names, self.runner.selection_folder(
+            self.build_folder(args, config)))
+
+    def compile_command(self, out):
+        options = self.runner.make_options()
+        if (Path(out) / "Vtb_top_classes.mk").exists():
+            options += self.runner.class_lists(Path(out))[0]
+        return ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + options
+
+    def binary(self, out):
+        return Path(out) / "Vtb_top"
+
+    def test_command(self, out, name, seed, plusargs):
+        return [str(self.binary(out)), f"+TEST={name}", f"+SEED={seed}", f"+seed={seed}",
+                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
+
+    def plusargs(self, name, config, seed):
+        return listed_plusargs(self.runner, name, config, seed)
+
+    def cycles(self, log):
+        return clean_cycles(log)
+
+    def judge(self, name, config, text, code):
+        return self.runner.judge(name, config, text, code)
+
+    def clean_run(self, key, args, pool):
+        """Run a test on the clean build; return whether it passed, why not, its wall time
+        and its CPU seconds."""
+        name, config, seed = key
+        _, _, _, passed, reason, elapsed, _, cpu = self.runner.run_one(
+            (name, config, seed, self.plusargs(name, config, seed)), args, pool)
+        return passed, reason, elapsed, cpu
+
+
+class LogicBistSuite:
+    """Builds, runs and judges logic BIST tests as dv/lbist/run/run_lbist.py does."""
+
+    watchdog_plusarg = "+max_cycles"
+    wall_factor = 4
+
+    def __init__(self):
+        self.runner = load_module("run_lbist", ROOT / "dv" / "lbist" / "run" / "run_lbist.py")
+        self.units = {config for config in self.runner.CONFIGS if config.startswith("unit_")}
+
+    def args(self, build_dir, timeout):
+        return argparse.Namespace(build_dir=Path(build_dir).resolve(), timeout=timeout)
+
+    def build_folder(self, args, config):
+        return Path(args.build_dir) / config
+
+    def command(self, config, args):
+        out = self.build_folder(args, config)
+        out.mkdir(parents=True, exist_ok=True)
+        return expand_lists(self.runner.verilate_command(config, out)) + VERILATOR_FLAGS
+
+    def prepare(self, config, args, names):
+        return []
+
+    def compile_command(self, out):
+        return self.runner.compile_command(out)
+
+    def binary(self, out):
+        return self.runner.binary_path(out)
+
+    def test_command(self, out, name, seed, plusargs):
+        return self.runner.test_command(self.binary(out), name, seed, plusargs)
+
+    def plusargs(self, name, config, seed):
+        for row in self.runner.read_table(self.runner.RUN_DIR / "test_list.txt"):
+            if row[:3] == [name, config, str(seed)]:
+                return row[3:]
+        return []
+
+    def cycles(self, log):
+        text = Path(log).read_text(errors="replace")
+        match = re.search(r"^\[(\d+)\] TEST PASSED \S+$", text, re.M)
+        return int(match.group(1)) if match else None
+
+    def judge(self, name, config, text, code):
+        return self.runner.judge(name, text, code)
+
+    def clean_run(self, key, args, pool):
+        name, config, seed = key
+        return run_to_first_failure(self, (name, config, seed, self.plusargs(name, config, seed)),
+                                    args, pool)
+
+
+SUITES = {"mbist": MemoryBistSuite, "lbist": LogicBistSuite}
+
+
 def headers_differ(out, reference):
     """Tell whether any generated header of a build differs from the reference build's."""
     for header in Path(out).glob("*.h"):
@@ -321,7 +437,7 @@ def headers_differ(out, reference):
     return False
 
 
-def run_build(command, out, pool, runner, reference=None):
+def run_build(command, out, pool, suite, reference=None):
     """Verilate with one slot of the pool, then compile with as many slots as it gives.
     With a reference build, compile at low optimization when the headers differ from it.
     Return whether it built, its wall time, the first error, its CPU seconds and whether
@@ -333,28 +449,33 @@ def run_build(command, out, pool, runner, reference=None):
     token = pool.acquire()
     try:
         with open(log, "w") as handle:
-            code, verilate_cpu, _ = runner.run_measured(command, cwd=ROOT, stdout=handle,
-                                                        stderr=subprocess.STDOUT)
+            code, verilate_cpu = run_measured(command, cwd=ROOT, stdout=handle,
+                                              stderr=subprocess.STDOUT)
             if code == 0:
-                options = runner.make_options()
-                if (Path(out) / "Vtb_top_classes.mk").exists():
-                    options += runner.class_lists(Path(out))[0]
+                make = suite.compile_command(out)
                 if reference is not None and headers_differ(out, reference):
                     uncached = True
-                    options += UNCACHED_MAKE_OPTIONS
+                    make += UNCACHED_MAKE_OPTIONS
                 handle.flush()
-                code, compile_cpu, _ = runner.run_measured(
-                    ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"] + options,
-                    stdout=handle, stderr=subprocess.STDOUT, env=pool.make_environment())
+                code, compile_cpu = run_measured(make, stdout=handle, stderr=subprocess.STDOUT,
+                                                 env=pool.make_environment())
     finally:
         pool.release(token)
-    ok = code == 0 and (Path(out) / "Vtb_top").exists()
+    ok = code == 0 and suite.binary(out).exists()
     detail = ""
     if not ok:
         lines = log.read_text(errors="replace").splitlines()
         errors = [text for text in lines if "%Error" in text or "error:" in text]
         detail = (errors or lines[-1:] or ["no output"])[0].strip()
     return ok, time.time() - start, detail, (verilate_cpu, compile_cpu), uncached
+
+
+def run_measured(command, **options):
+    """Run a command to its end; return its exit code and the CPU seconds of it and its
+    children."""
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
 
 
 def parse_test(row):
@@ -402,15 +523,14 @@ class CpuTally:
         print(f"mutants: CPU seconds {'all':16} {sum(self.seconds.values()):8.0f}", flush=True)
 
 
-def run_to_first_failure(runner, test, args, pool):
+def run_to_first_failure(suite, test, args, pool):
     """Run a mutant's test as the test runner does, but stop it at its first failed check.
     Return whether it passed, the reason it failed, its wall time and its CPU seconds."""
     name, config, seed, plusargs = test
     logs = Path(args.build_dir) / "logs"
     log = logs / f"{name}.{config}.{seed}.log"
-    command = [str(runner.build_folder(args, config) / "Vtb_top"), f"+TEST={name}",
-               f"+SEED={seed}", f"+seed={seed}", f"+verilator+seed+{seed}",
-               "+verilator+rand+reset+2"] + plusargs
+    logs.mkdir(parents=True, exist_ok=True)
+    command = suite.test_command(suite.build_folder(args, config), name, seed, plusargs)
 
     # Line-buffer the simulator's output, so that a failed check reaches the log at once
     command = ["sh", "-c", f'ulimit -S -t {args.timeout} && exec stdbuf -oL "$@"', "sh"] \
@@ -418,7 +538,7 @@ def run_to_first_failure(runner, test, args, pool):
 
     token = pool.acquire()
     start = time.time()
-    deadline = start + runner.WALL_FACTOR * args.timeout
+    deadline = start + suite.wall_factor * args.timeout
     failed_check = None
     timed_out = False
     try:
@@ -459,11 +579,11 @@ def run_to_first_failure(runner, test, args, pool):
         return False, f"stopped at the first failed check: {failed_check}", elapsed, cpu
 
     # Judge a run that ended by itself as the test runner does
-    passed, reason = runner.judge(name, config, log.read_text(errors="replace"), code)
+    passed, reason = suite.judge(name, config, log.read_text(errors="replace"), code)
     return passed, reason, elapsed, cpu
 
 
-def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally):
+def run_mutant(row, number, suite, base_command, clean, build_dir, pool, tally):
     """Build one mutant for its test's configuration, run the test and name the outcome."""
     name, config, seed = parse_test(row)
     work = Path(build_dir) / f"m{row['id']}"
@@ -477,21 +597,21 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
     # other source keeps its path, so the C++ generated for unchanged code stays the same
     # and comes from the compiler cache.
     original = str(ROOT / row["file"])
-    clean_out = str(Path(build_dir) / "clean" / config)
+    clean_out = str(suite.build_folder(suite.args(Path(build_dir) / "clean", 0), config))
     command = []
     swapped = 0
     for token in base_command:
         if token == original:
             token = str(copy)
             swapped += 1
-        elif token == clean_out:
-            token = str(out)
+        elif token == clean_out or token.startswith(clean_out + "/"):
+            token = str(out) + token[len(clean_out):]
         command.append(token)
     if swapped != 1:
         return "error", f"{row['file']} is not a source of the {config} build", 0.0, 0.0
 
     ok, build_time, detail, (verilate_cpu, compile_cpu), uncached = run_build(
-        command, out, pool, runner, reference=clean_out)
+        command, out, pool, suite, reference=clean_out)
     tally.add("mutant verilate", verilate_cpu)
     tally.add("mutant compile", compile_cpu)
     if uncached:
@@ -501,14 +621,15 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
     if not ok:
         return "build-error", detail, build_time, cpu
 
-    plusargs = listed_plusargs(runner, name, config, seed)
+    plusargs = list(suite.plusargs(name, config, seed))
     cycles, clean_cpu = clean
     if cycles is not None:
-        plusargs.append(f"+MAX_CYCLES={max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)}")
-    args = runner_args(work, max(600, int(20 * clean_cpu)))
+        limit = max(WATCHDOG_FACTOR * cycles, cycles + WATCHDOG_FLOOR)
+        plusargs.append(f"{suite.watchdog_plusarg}={limit}")
+    args = suite.args(work, max(600, int(20 * clean_cpu)))
     (work / "logs").mkdir(exist_ok=True)
     passed, reason, run_time, run_cpu = run_to_first_failure(
-        runner, (name, config, seed, plusargs), args, pool)
+        suite, (name, config, seed, plusargs), args, pool)
     tally.add("mutant runs", run_cpu)
     total = build_time + run_time
     cpu += run_cpu
@@ -522,17 +643,19 @@ def run_mutant(row, number, runner, base_command, clean, build_dir, pool, tally)
 def run(args):
     start = time.time()
     table = read_table()
-    rows = [row for row in table if (not args.ids or row["id"] in args.ids)
+    block_rows = [row for row in table if block_of(row["unit"]) == args.block]
+    rows = [row for row in block_rows if (not args.ids or row["id"] in args.ids)
             and (not args.units or row["unit"] in args.units)]
-    waived = [row["id"] for row in table if row["waiver"]]
-    print(f"mutants: {len(rows)} rows of {len(table)}, waived rows: "
-          f"{', '.join(waived) or 'none'}", flush=True)
+    waived = [row["id"] for row in block_rows if row["waiver"]]
+    print(f"mutants: {len(rows)} rows of the {len(block_rows)} of block {args.block}, waived "
+          f"rows: {', '.join(waived) or 'none'}", flush=True)
     if len(waived) > MAX_WAIVED:
         print(f"mutants: FAILED, {len(waived)} rows are waived and at most {MAX_WAIVED} may be")
         return 1
     if not shutil.which("ccache"):
         print("mutants: ccache not found, so every mutant compiles in full", flush=True)
     runner = load_runner()
+    suite = SUITES[args.block]()
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(build_dir / "ccache"))
@@ -560,9 +683,9 @@ def run(args):
     # Build each configuration without a mutant, which also fills the compiler cache, and
     # check that every named test passes there. A test's mutants are queued as soon as its
     # clean run passes.
-    clean_args = runner_args(build_dir / "clean", 900)
+    clean_args = suite.args(build_dir / "clean", 900)
     (clean_args.build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    commands = {config: build_command(runner, config, clean_args) for config in configs}
+    commands = {config: suite.command(config, clean_args) for config in configs}
     pool = runner.JobServer(build_dir, max(1, args.jobs))
     slots = f"{args.jobs} job slots" if pool.owned else "the caller's job slots"
     print(f"mutants: clean builds of {', '.join(configs)}, then every mutant, with {slots}",
@@ -573,15 +696,13 @@ def run(args):
     def clean_build(config):
         # Build the dispatch of every test that a row names on this configuration, so that
         # each mutant of the configuration shares the clean build's C++ for unchanged code
-        if config not in runner.UNITS:
-            names = {name for name, test_config, _ in tests if test_config == config}
-            problems = runner.select_tests(names, runner.selection_folder(
-                clean_args.build_dir / config))
-            if problems:
-                print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
-                return False
+        names = {name for name, test_config, _ in tests if test_config == config}
+        problems = suite.prepare(config, clean_args, names)
+        if problems:
+            print(f"clean build {config}: FAILED: {'; '.join(problems)}", flush=True)
+            return False
         ok, seconds, detail, (verilate_cpu, compile_cpu), _ = run_build(
-            commands[config], clean_args.build_dir / config, pool, runner)
+            commands[config], suite.build_folder(clean_args, config), pool, suite)
         tally.add("clean verilate", verilate_cpu)
         tally.add("clean compile", compile_cpu)
         print(f"clean build {config}: {'ok' if ok else 'FAILED: ' + detail} ({seconds:.0f} s, "
@@ -590,13 +711,11 @@ def run(args):
 
     def clean_run(key):
         name, config, seed = key
-        plusargs = listed_plusargs(runner, name, config, seed)
-        _, _, _, passed, reason, elapsed, _, cpu = runner.run_one(
-            (name, config, seed, plusargs), clean_args, pool)
+        passed, reason, elapsed, cpu = suite.clean_run(key, clean_args, pool)
         tally.add("clean runs", cpu)
         log = clean_args.build_dir / "logs" / f"{name}.{config}.{seed}.log"
-        cycles = clean_cycles(log)
-        if passed and cycles is None and config not in runner.UNITS:
+        cycles = suite.cycles(log)
+        if passed and cycles is None and config not in suite.units:
             passed, reason = False, "no cycle count printed"
         note = f", {cycles} cycles" if cycles is not None else ""
         print(f"clean run {name}:{config}:{seed}: {'pass' if passed else 'FAILED: ' + reason} "
@@ -636,7 +755,7 @@ def run(args):
                                 outcomes[row["id"]] = ("error",
                                                        "the test fails without the mutant")
                                 continue
-                            job = threads.submit(run_mutant, row, places[row["id"]], runner,
+                            job = threads.submit(run_mutant, row, places[row["id"]], suite,
                                                  commands[key[1]], measured, build_dir, pool,
                                                  tally)
                             mutants[job] = row
@@ -700,6 +819,7 @@ def main():
     draw_parser.add_argument("--block", choices=list(BLOCKS), default="mbist")
     draw_parser.add_argument("--units", nargs="*")
     run_parser = sub.add_parser("run", help="run every row against its test")
+    run_parser.add_argument("--block", choices=list(BLOCKS), default="mbist")
     run_parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--units", nargs="*")
