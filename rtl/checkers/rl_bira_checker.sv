@@ -18,23 +18,26 @@ module rl_bira_checker
     input logic         [NUM_MEM-1:0] run_lanes,
     input logic                       group_end,
     input logic         [NUM_MEM-1:0] end_lanes,
-    input logic                       complete,
     input logic                       busy,
     input repair_t      [NUM_MEM-1:0] allocation,
     input logic         [NUM_MEM-1:0] analyzed,
     input spare_flags_t [NUM_MEM-1:0] defective,
 
     // Internal state
-    input bira_state_t [NUM_MEM-1:0] state,
-    input logic                      update_valid,
-    input logic        [INDEX_W-1:0] update_memory,
-    input logic        [NUM_MEM-1:0] pending,
-    input logic                      done_valid
+    input bira_state_t [   NUM_MEM-1:0] state,
+    input logic                         update_valid,
+    input logic        [   INDEX_W-1:0] update_memory,
+    input logic                         update_ambiguous,
+    input spare_col_t  [SPARE_COLS-1:0] update_columns,
+    input spare_col_t  [SPARE_COLS-1:0] updated_columns,
+    input logic        [   NUM_MEM-1:0] pending,
+    input logic                         done_valid
 );
 
   logic [NUM_MEM-1:0] row_clash;
   logic [NUM_MEM-1:0] col_clash;
   logic [NUM_MEM-1:0] flagged_enabled;
+  logic [SPARE_COLS-1:0] column_condemned;
 
   // Find two spares on one line
   always_comb begin
@@ -49,6 +52,14 @@ module rl_bira_checker
           (state[mem].spare_col[0].column == state[mem].spare_col[1].column) &&
           !(state[mem].spare_col[0].state == SPARE_ACTIVE &&
             state[mem].spare_col[1].state == SPARE_ACTIVE);
+    end
+  end
+
+  // Find spare columns that an update condemns
+  always_comb begin
+    for (int spare = 0; spare < SPARE_COLS; spare++) begin
+      column_condemned[spare] = (update_columns[spare].state != SPARE_BAD) &&
+          (updated_columns[spare].state == SPARE_BAD);
     end
   end
 
@@ -92,6 +103,10 @@ module rl_bira_checker
   group_end_clear :
   assert property (group_end |-> !event_valid || !end_lanes[event_data.memory[INDEX_W-1:0]]);
 
+  // A failure of doubtful bit never condemns a spare column
+  doubtful_keeps_columns :
+  assert property (update_valid && update_ambiguous |-> column_condemned == '0);
+
   // One spare per line, apart from a line repeated in the collar image
   one_row_spare_per_line :
   assert property (row_clash == '0);
@@ -104,7 +119,7 @@ module rl_bira_checker
 
   // Busy covers a group end until its results are published
   busy_at_group_end :
-  assert property (group_end && complete && (|end_lanes) |-> busy);
+  assert property (group_end && (|end_lanes) |-> busy);
   busy_while_pending :
   assert property (pending != '0 |-> busy);
   busy_until_published :
@@ -124,7 +139,6 @@ bind rl_bira rl_bira_checker #(
     .run_lanes(bira.run_lanes),
     .group_end(bira.group_end),
     .end_lanes(bira.end_lanes),
-    .complete(bira.complete),
     .busy(bira.busy),
     .allocation(bira.allocation),
     .analyzed(bira.analyzed),
@@ -132,6 +146,9 @@ bind rl_bira rl_bira_checker #(
     .state(state),
     .update_valid(update_valid),
     .update_memory(update_memory),
+    .update_ambiguous(update_event.ambiguous),
+    .update_columns(update_state.spare_col),
+    .updated_columns(updated_state.spare_col),
     .pending(pending),
     .done_valid(done_valid)
 );

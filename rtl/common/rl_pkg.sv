@@ -299,6 +299,9 @@ package rl_pkg;
     logic              no_write;
     logic              locating;
     logic              locating_muxed;
+    logic              final_read;
+    logic              retest_last;
+    logic              retest_on;
     logic [ELEM_W-1:0] element;
     logic [OPIX_W-1:0] op_index;
     bg_t               background;
@@ -376,6 +379,7 @@ package rl_pkg;
     logic [PHYS_COL_W-1:0] column;
     logic [PHYS_COL_W-1:0] column_second;
     logic [1:0]            bit_count;      // 1, 2, or 3 for three and more
+    logic                  ambiguous;      // serial read whose bit may be wrong
   } fail_event_t;
 
   // Repair word of one memory, 56 bits
