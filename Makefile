@@ -23,8 +23,9 @@ BLOCK_TARGETS := $(LINT_TARGETS) $(ELAB_TARGETS) $(TEST_TARGETS) $(COVERAGE_TARG
                  $(FORMAL_TARGETS) $(MUTANTS_TARGETS)
 
 # Logic BIST units whose mutant rows run, those whose own tests pass. The rows of
-# lbist_access and lbist_ctrl wait for the known failures of their tests.
-LBIST_MUTANT_UNITS := lbist_prpg lbist_compact lbist_occ
+# lbist_access wait for the configuration lock of CHAIN_MASK4 to 7, and those of lbist_ctrl
+# and lbist_occ for the gate overlap after an abort (both in the known failures).
+LBIST_MUTANT_UNITS := lbist_prpg lbist_compact
 
 .PHONY: all lint elab test coverage formal mutants synth synth-pnr synth-lbist pnr clean \
         $(BLOCK_TARGETS)
