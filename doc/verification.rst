@@ -701,6 +701,91 @@ Assertions in simulation
    * - ``rl_tap_checker``
      - Every TAP access that reaches the core is answered within 64 core cycles
 
+Logic BIST subsystem
+--------------------
+
+The logic BIST subsystem has its own targets, which ``make lint``, ``make elab``,
+``make test`` and ``make mutants`` run beside those of the memory BIST: ``lint-lbist``,
+``elab-lbist``, ``test-lbist`` and ``mutants-lbist``. Coverage and proofs of the subsystem
+are not run yet. ``make synth-lbist`` synthesizes its default build and runs outside CI.
+
+Lint and elaboration read three builds, each with top ``rl_lbist_top`` and the checkers of
+``rtl/rl_lbist_checkers.f``. Verilator runs with ``-Wall`` and the waivers of
+``lint/lbist_waivers.vlt``, each of which gives its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Build
+     - File list
+     - Parameters
+   * - ``lbist_default``
+     - ``rtl/rl_lbist_default.f``
+     - defaults
+   * - ``lbist_no_tdr``
+     - ``rtl/rl_lbist_no_tdr.f``
+     - defaults, without the TDR
+   * - ``lbist_wide``
+     - ``rtl/rl_lbist_default.f``
+     - ``NUM_CHAIN`` 8, ``NUM_SCAN_IN`` 16, ``NUM_SCAN_OUT`` 16, ``NUM_DOMAIN`` 3, which
+       leaves bypass outputs without a path
+
+The elaboration fails on any latch, combinational loop, undriven or multiply driven net, as
+for the memory BIST, with one exclusion. The clock-gate wrapper ``rl_clock_gate`` holds the
+one intended latch, which keeps the enable steady while the gated clock is high. A latch is
+left out only when it drives the wrapper's ``enable_latch`` wire and comes from the wrapper's
+own source file. A latch added elsewhere, a latch named ``enable_latch`` in another module
+and a second latch inside the wrapper were each tried in a scratch copy, and each failed the
+check.
+
+``make test-lbist`` runs ``dv/lbist/run/run_lbist.py`` on ``dv/lbist/run/test_list.txt``.
+Its known failures are listed in ``dv/lbist/run/known_failures.txt``.
+
+The subsystem's 30 mutant rows are rows 33 to 62 of the mutant table, drawn once with
+``python3 scripts/mutants.py draw --block lbist --seed reedling-lbist-1`` over its units by
+lines of logic, 15 in control and 15 in data logic. Each row names a test of the logic BIST
+test list. The rows of a unit join ``make mutants-lbist`` when the unit's own tests pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 38
+
+   * - Unit
+     - Files
+     - Rows
+     - In ``make mutants-lbist``
+   * - ``lbist_access``
+     - ``rl_lbist_apb``, ``rl_lbist_regs``, ``rl_lbist_tdr``, ``rl_lbist_access``
+     - 33 to 45
+     - not yet, because ``lbist_register_lock`` fails (known failure)
+   * - ``lbist_ctrl``
+     - ``rl_lbist_ctrl``, ``rl_lbist_capture``, ``rl_lbist_watchdog``,
+       ``rl_lbist_codec_clock``
+     - 46 to 57
+     - not yet, because of the gate overlap after an abort (known failure of
+       ``lbist_bad_commands`` on ``wide``)
+   * - ``lbist_prpg``
+     - ``rl_lbist_prpg``
+     - 58, 59
+     - yes
+   * - ``lbist_compact``
+     - ``rl_lbist_compact``
+     - 60
+     - yes
+   * - ``lbist_occ``
+     - ``rl_lbist_occ``
+     - 61, 62
+     - not yet, for the same gate overlap as ``lbist_ctrl``
+
+Every row was also run once by hand with ``python3 scripts/mutants.py run --block lbist``.
+Rows 40, 44, 45, 47, 53, 54, 56 and 61 survived and the other 22 were killed. Rows 40 and 44
+are waived as equivalent at the ports, with the reason in their waiver field. The others
+wait for a test that checks the rule they break, and row 53 may stay a survivor, because it
+delays a switch time-out by one cycle after waits whose exact end the ports do not show.
+The testbench does not take the mutant run's cycle limit yet, so a hanging mutant runs to the
+testbench's own cycle watchdog.
+
 What was run and what was not
 -----------------------------
 
