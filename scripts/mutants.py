@@ -335,11 +335,9 @@ class MemoryBistSuite:
         return build_command(self.runner, config, args)
 
     def prepare(self, config, args, names):
-        """Write the test selection of a top-level build; return the problems found."""
-        if config in self.units:
-            return []
-        return self.runner.select_tests(names, self.runner.selection_folder(
-            self.build_folder(args, config)))
+        """Write the sources that a build reads from its own folder; return the problems
+        found."""
+        return self.runner.prepare_sources(config, self.build_folder(args, config), names)
 
     def compile_command(self, out):
         options = self.runner.make_options()
@@ -720,7 +718,8 @@ def run(args):
 
     def clean_build(config):
         # Build the dispatch of every test that a row names on this configuration, so that
-        # each mutant of the configuration shares the clean build's C++ for unchanged code
+        # each mutant of the configuration shares the clean build's C++ for unchanged code.
+        # A mutant build reads the generated sources of its clean build.
         names = {name for name, test_config, _ in tests if test_config == config}
         problems = suite.prepare(config, clean_args, names)
         if problems:
