@@ -22,10 +22,10 @@ MUTANTS_TARGETS  := mutants-mbist mutants-lbist
 BLOCK_TARGETS := $(LINT_TARGETS) $(ELAB_TARGETS) $(TEST_TARGETS) $(COVERAGE_TARGETS) \
                  $(FORMAL_TARGETS) $(MUTANTS_TARGETS)
 
-# Logic BIST units whose mutant rows run, those whose own tests pass. The rows of
-# lbist_access wait for the configuration lock of CHAIN_MASK4 to 7, and those of lbist_ctrl
-# and lbist_occ for the gate overlap after an abort (both in the known failures).
-LBIST_MUTANT_UNITS := lbist_prpg lbist_compact
+# Logic BIST units whose mutant rows run, those whose own tests pass and whose rows are all
+# killed or waived. The rows of lbist_ctrl wait for a test of row 53, and those of lbist_occ
+# for its unit testbench, a known failure (see Known issues).
+LBIST_MUTANT_UNITS := lbist_access lbist_prpg lbist_compact
 
 .PHONY: all lint elab test coverage formal mutants synth synth-pnr synth-lbist pnr clean \
         $(BLOCK_TARGETS)

@@ -758,13 +758,12 @@ test list. The rows of a unit join ``make mutants-lbist`` when the unit's own te
    * - ``lbist_access``
      - ``rl_lbist_apb``, ``rl_lbist_regs``, ``rl_lbist_tdr``, ``rl_lbist_access``
      - 33 to 45
-     - not yet, because ``lbist_register_lock`` fails (known failure)
+     - yes
    * - ``lbist_ctrl``
      - ``rl_lbist_ctrl``, ``rl_lbist_capture``, ``rl_lbist_watchdog``,
        ``rl_lbist_codec_clock``
      - 46 to 57
-     - not yet, because of the gate overlap after an abort (known failure of
-       ``lbist_bad_commands`` on ``wide``)
+     - not yet, because row 53 survives (see Known issues)
    * - ``lbist_prpg``
      - ``rl_lbist_prpg``
      - 58, 59
@@ -776,15 +775,14 @@ test list. The rows of a unit join ``make mutants-lbist`` when the unit's own te
    * - ``lbist_occ``
      - ``rl_lbist_occ``
      - 61, 62
-     - not yet, for the same gate overlap as ``lbist_ctrl``
+     - not yet, because the OCC unit testbench ``occ_unit`` is a known failure
 
-Every row was also run once by hand with ``python3 scripts/mutants.py run --block lbist``.
-Rows 40, 44, 45, 47, 53, 54, 56 and 61 survived and the other 22 were killed. Rows 40 and 44
-are waived as equivalent at the ports, with the reason in their waiver field. The others
-wait for a test that checks the rule they break, and row 53 may stay a survivor, because it
-delays a switch time-out by one cycle after waits whose exact end the ports do not show.
-The testbench does not take the mutant run's cycle limit yet, so a hanging mutant runs to the
-testbench's own cycle watchdog.
+Every row, in CI or not, was also run by hand with
+``python3 scripts/mutants.py run --block lbist``. Rows 40 and 44 survive and are waived as
+equivalent at the ports, with the reason in their waiver field. Rows 53 and 61 survive as
+well (see Known issues), and every other row is killed. The testbench's cycle watchdog is
+set by ``+max_cycles`` to four times the clean run's cycle count, and at least 100,000
+cycles above it.
 
 What was run and what was not
 -----------------------------

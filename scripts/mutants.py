@@ -348,6 +348,9 @@ class MemoryBistSuite:
     def binary(self, out):
         return Path(out) / "Vtb_top"
 
+    def generated(self, out):
+        return Path(out)
+
     def test_command(self, out, name, seed, plusargs):
         return [str(self.binary(out)), f"+TEST={name}", f"+SEED={seed}", f"+seed={seed}",
                 f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
@@ -371,8 +374,7 @@ class MemoryBistSuite:
 
 
 class LogicBistSuite:
-    """Builds, runs and judges logic BIST tests with the configurations, sources and options
-    of dv/lbist/run/run_lbist.py."""
+    """Builds, runs and judges logic BIST tests as dv/lbist/run/run_lbist.py does."""
 
     watchdog_plusarg = "+max_cycles"
     wall_factor = 4
@@ -387,39 +389,26 @@ class LogicBistSuite:
     def build_folder(self, args, config):
         return Path(args.build_dir) / config
 
+    def generated(self, out):
+        return self.binary(out).parent
+
     def command(self, config, args):
-        """Verilate without compiling, so that the compile takes its jobs from the pool."""
-        runner = self.runner
         out = self.build_folder(args, config)
         out.mkdir(parents=True, exist_ok=True)
-        file_list, parameters = runner.CONFIGS[config]
-        command = [
-            "verilator", "--main", "--exe", "--timing", "--assert",
-            "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ps/1ps",
-            "--top-module", "tb_lbist_top", "--Mdir", str(out), "-o", "tb_lbist",
-            "+incdir+dv/lbist/tests", "-f", file_list, "-f", runner.CHECKERS,
-            runner.RTL_WAIVERS, runner.TB_CONFIG,
-        ]
-        if (ROOT / runner.DATA_TESTS).exists():
-            command.append("+define+TB_LBIST_DATA_TESTS")
-        command += [f"-G{name}={value}" for name, value in parameters.items()]
-        return expand_lists(command + runner.TB_SOURCES) + VERILATOR_FLAGS
+        return expand_lists(self.runner.verilate_command(config, out)) + VERILATOR_FLAGS
 
     def prepare(self, config, args, names):
         return []
 
     def compile_command(self, out):
-        options = self.runner.MAKE_FLAGS.split()
-        if shutil.which("ccache"):
-            options.append("OBJCACHE=ccache")
-        return ["make", "-C", str(out), "-f", "Vtb_lbist_top.mk"] + options
+        options = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+        return self.runner.compile_command(out) + options
 
     def binary(self, out):
-        return Path(out) / "tb_lbist"
+        return self.runner.binary_path(out)
 
     def test_command(self, out, name, seed, plusargs):
-        return [str(self.binary(out)), f"+test={name}", f"+seed={seed}",
-                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
+        return self.runner.test_command(self.binary(out), name, seed, plusargs)
 
     def plusargs(self, name, config, seed):
         for row in self.runner.read_table(self.runner.RUN_DIR / "test_list.txt"):
@@ -433,14 +422,7 @@ class LogicBistSuite:
         return int(match.group(1)) if match else None
 
     def judge(self, name, config, text, code):
-        """Pass a finished test on its own result line, exit code 0 and no error line."""
-        verdicts = [m for m in self.runner.RESULT_LINE.finditer(text) if m.group(2) == name]
-        if not verdicts:
-            return False, f"no result line (exit code {code})"
-        verdict = verdicts[-1]
-        if verdict.group(1) == "PASSED" and code == 0 and not self.runner.ERROR_LINE.search(text):
-            return True, ""
-        return False, verdict.group(3) or f"exit code {code} or an error line"
+        return self.runner.judge(name, text, code)
 
     def clean_run(self, key, args, pool):
         name, config, seed = key
@@ -476,7 +458,8 @@ def run_build(command, out, pool, suite, reference=None):
                                               stderr=subprocess.STDOUT)
             if code == 0:
                 make = suite.compile_command(out)
-                if reference is not None and headers_differ(out, reference):
+                if reference is not None and headers_differ(suite.generated(out),
+                                                            suite.generated(reference)):
                     uncached = True
                     make += UNCACHED_MAKE_OPTIONS
                 handle.flush()
