@@ -167,22 +167,6 @@ Checks not yet run or not yet passing
      - ``make mutants`` kills 28 of the 30 rows. Rows 6 and 11 survive and are waived as
        equivalent by reasoning (reset values that are never read), not by an equivalence
        proof with eqy or mcy.
-   * - Logic BIST controller mutants
-     - Row 53 of the mutant table survives. It makes the switch back after a failed ENTER
-       time out one cycle late (after 1,025 instead of 1,024 cycles) when ``scan_clk`` stops
-       before it. The switch back starts when the controller sees the last functional-mode
-       report through its synchronizer, which the ports do not show to the cycle, so no test
-       can time it exactly. The two waivers that the requirements allow are taken by rows 40
-       and 44, so the 12 rows of ``lbist_ctrl`` stay out of ``make mutants-lbist``.
-   * - Logic BIST OCC mutants
-     - The OCC unit testbench (``occ_unit``) fails one check from a random initial state,
-       because it counts a 0 ps ``cut_clk`` pulse at time 0 as a narrow pulse, so the rows of
-       ``lbist_occ`` (61 and 62) stay out of ``make mutants-lbist``. Row 61 also survives: it
-       only moves the ``dom_clk`` edge at which the functional gate closes after test mode
-       rises and reopens after it falls, which the specification does not fix.
-   * - Logic BIST coverage and proofs
-     - Line, branch and cover-point coverage and the SymbiYosys proofs of the logic BIST
-       subsystem are not run yet.
    * - Full-size timing before placement only
      - ``make synth`` was run once on the current RTL, outside CI, and took 189 minutes in
        Yosys (37 of them suspended). At the slow corner its OpenSTA step gives +287.1 ps
@@ -225,6 +209,19 @@ Logic BIST subsystem
      - Every wait of a run is bounded by CT, so a legal run ends before the watchdog W. The
        watchdog test checks W's value and the TIMEOUT it posts with a run whose waits are long,
        not a hung run.
+   * - Logic BIST controller mutants
+     - Row 53 of the mutant table survives. It makes the switch back after a failed ENTER
+       time out one cycle late (after 1,025 instead of 1,024 cycles) when ``scan_clk`` stops
+       before it. The switch back starts when the controller sees the last functional-mode
+       report through its synchronizer, which the ports do not show to the cycle, so no test
+       can time it exactly. The two waivers that the requirements allow are taken by rows 40
+       and 44, so the 12 rows of ``lbist_ctrl`` stay out of ``make mutants-lbist``.
+   * - Logic BIST OCC mutants
+     - The OCC unit testbench (``occ_unit``) fails one check from a random initial state,
+       because it counts a 0 ps ``cut_clk`` pulse at time 0 as a narrow pulse, so the rows of
+       ``lbist_occ`` (61 and 62) stay out of ``make mutants-lbist``. Row 61 also survives: it
+       only moves the ``dom_clk`` edge at which the functional gate closes after test mode
+       rises and reopens after it falls, which the specification does not fix.
    * - ``occ_unit`` fails one check from a random initial state
      - The OCC unit testbench counts the change of ``cut_clk`` at time 0, from its random
        initial value, as a pulse of 0 ps and fails that one check. It passes from a zero
