@@ -29,9 +29,14 @@ CONFIGS = {
     "slots": ["CFG_SLOTS"],
 }
 
-# Number of C++ compile groups of a unit testbench. The top-level builds keep one object per
-# generated file, so that the files of the test processes can be compiled apart.
+# Number of C++ compile groups of a unit testbench. The top-level builds group their
+# generated files after the files of the test processes have been taken apart (GROUP_BYTES).
 SMALL_OUTPUT_GROUPS = 4
+
+# Generated files of a top-level build below this size are compiled together, in groups of
+# about this size. Each compile of a small file costs about as much to start and to load the
+# precompiled header as its code, so one object per file took 1.5 to 2 times the compile time.
+GROUP_BYTES = 400_000
 
 # C++ optimization: -O1 for the evaluation code and -O0 for the code that runs once, to keep
 # the compile of the large generated functions short
@@ -414,9 +419,9 @@ def top_command(config, out, args):
     return command
 
 
-def class_lists(out):
-    """Return make options that move the generated files holding only test processes from the
-    evaluation code to the code that runs once, and the number of files moved."""
+def split_classes(out):
+    """Return the generated evaluation files and the files of code that runs once, with the
+    files that hold only test processes moved to the second list, and the number moved."""
     text = (out / "Vtb_top_classes.mk").read_text()
     lists = {}
     for name in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW"):
@@ -430,11 +435,49 @@ def class_lists(out):
         if defined and len(defined) == len(functions) \
                 and all(TEST_PROCESS_FUNCTION.search(f) for f in defined):
             moved.append(stem)
+    fast = [stem for stem in lists["VM_CLASSES_FAST"] if stem not in moved]
+    return fast, lists["VM_CLASSES_SLOW"] + moved, len(moved)
+
+
+def class_lists(out):
+    """Return make options that move the generated files holding only test processes from the
+    evaluation code to the code that runs once, and the number of files moved."""
+    fast, slow, moved = split_classes(out)
     if not moved:
         return [], 0
-    fast = [stem for stem in lists["VM_CLASSES_FAST"] if stem not in moved]
-    return [f"VM_CLASSES_FAST={' '.join(fast)}",
-            f"VM_CLASSES_SLOW={' '.join(lists['VM_CLASSES_SLOW'] + moved)}"], len(moved)
+    return [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(slow)}"], moved
+
+
+def group_files(out, stems, kind):
+    """Write group files that include the small generated files of a list, about GROUP_BYTES
+    each, and return the list with the groups in place of those files."""
+    sizes = {stem: (out / f"{stem}.cpp").stat().st_size for stem in stems}
+    kept = [stem for stem in stems if sizes[stem] >= GROUP_BYTES]
+    groups = []
+    for stem in sorted((stem for stem in stems if stem not in kept), key=lambda s: -sizes[s]):
+        if not groups or groups[-1][0] + sizes[stem] > GROUP_BYTES:
+            groups.append([0, []])
+        groups[-1][0] += sizes[stem]
+        groups[-1][1].append(stem)
+    names = []
+    for number, (_, members) in enumerate(groups):
+        name = f"Vtb_top__group_{kind}_{number}"
+        text = "".join(f'#include "{stem}.cpp"\n' for stem in sorted(members))
+        path = out / f"{name}.cpp"
+        if not path.exists() or path.read_text() != text:
+            path.write_text(text)
+        names.append(name)
+    return kept + names
+
+
+def grouped_lists(out):
+    """Return make options that compile the test processes as code that runs once and the small
+    generated files in groups, and the number of files moved and of objects left."""
+    fast, slow, moved = split_classes(out)
+    fast = group_files(out, fast, "fast")
+    slow = group_files(out, slow, "slow")
+    return [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(slow)}"], moved, \
+        len(fast) + len(slow)
 
 
 def build(config, turn, args, jobs, names):
@@ -459,9 +502,10 @@ def build(config, turn, args, jobs, names):
                                                  stderr=subprocess.STDOUT)
             verilated = time.time()
             if code == 0:
-                moved_options, moved = ([], 0) if config in UNITS else class_lists(out)
+                moved_options, moved, objects = ([], 0, 0) if config in UNITS \
+                    else grouped_lists(out)
                 handle.write(f"run_tests: {moved} files of test processes compiled as code "
-                             "that runs once\n")
+                             f"that runs once, {objects} objects\n")
                 handle.flush()
                 code, compile_cpu, _ = run_measured(
                     ["make", "-C", str(out), "-f", "Vtb_top.mk", "Vtb_top"]
