@@ -194,12 +194,17 @@ Logic BIST subsystem
        step and have not been run. ``make synth-lbist`` ran once on the way (see the README),
        with the clocks declared at the ports only.
    * - Raw controller levels at the OCC gate latches
-     - The OCC's functional-gate enable takes the controller's request level without a
-       synchronizer, so that a request withdrawn while the domain clock is stopped gives no
-       late pulse. In the normal handshake the term is masked by the OCC's own done flop, so
-       it changes the latch input only when a request is withdrawn after a time-out. A
-       withdrawal that meets a rising edge of a running but very slow domain clock could then
-       shorten a pulse. The layout constraints must carry false paths for these levels.
+     - The OCC's functional-gate enable takes the controller's request and test-mode levels
+       without a synchronizer. The request term makes a request withdrawn while the domain
+       clock is stopped give no late pulse; in the normal handshake it is masked by the OCC's
+       own done flop, so it changes the latch input only when a request is withdrawn after a
+       time-out. The test-mode term opens the gate as soon as test mode falls, before the
+       OCC's synchronized state follows. Either change can meet a rising edge of the domain
+       clock and shorten that pulse, at the exit from test mode or after a time-out, never
+       during a shift or a capture. A version without the test-mode term exists but the
+       clock monitor's accounting of the return to functional mode must change with it, so it
+       is not in this landing. The layout constraints must carry false paths for these
+       levels.
    * - A failed clock switch can leave the codec clock off
      - Each side of the codec clock mux starts only when the other side is fully clear. If
        ``scan_clk`` stops within the first two of its edges of a switch that then times out,
