@@ -704,6 +704,135 @@ Assertions in simulation
 Logic BIST subsystem
 --------------------
 
+The logic BIST subsystem has its own testbench in ``dv/lbist``, written from the Reedling-LBIST
+interface specification by verifiers who did not read the RTL. It builds and runs with no
+memory BIST file.
+
+Testbench
+~~~~~~~~~
+
+``tb_lbist_top`` instantiates ``rl_lbist_top`` with its bound checkers, a behavioural core
+(``tb_lbist_core``), an APB4 driver, a TDR driver that drives the Capture-DR, Shift-DR and
+Update-DR states on ``tck`` as a TAP would, a tester driver for ``scan_clk``, ``scan_en`` and
+the channels, and one clock monitor per ``cut_clk``. The clocks are free-running and
+unrelated: ``clk`` at 425 MHz, ``tck`` and ``scan_clk`` at 100 MHz, and the domain clocks at
+their own periods, each of which a test can change, stop (high or low) and restart. The
+monitor counts the pulses of every capture and every shift phase, checks that no pulse is
+narrower than half the shorter period of its sources, that the two pulses of a two-pulse
+capture are exactly one domain period apart, and that no pulse falls outside functional mode,
+a shift or a capture.
+
+The core has chains of unequal length, each in one domain and spread over at least three
+domains. Each flop captures a random function of two or three flops of any domain, drawn
+from a seed. X sources capture a value that the reference model treats as unknown and the
+core draws from a fill seed, so two fills give different values. Stuck-at faults hold a
+flop's captured value, and a transition fault (slow to rise or slow to fall) acts only on a
+capture edge that comes one domain period after a capture edge of the same domain, so only
+the two-pulse capture detects it.
+
+The reference model ``tb_lbist_model_pkg`` holds the PRPG, the phase shifter, the decompressor
+with injection, the masks, the compactor with its register stage, the MISR, the bypass paths,
+the staggered capture of the core in domain order with three-valued X propagation, and a
+GF(2) encoder that solves the care bits of a test cube onto the channel bits of one shift
+phase by Gaussian elimination. It predicts the signature and verdict of every LBIST run, the
+chain contents after every compression or bypass shift phase and ``scan_out`` after every
+``scan_clk`` edge.
+
+Configurations
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Build
+     - Chains, channels in and out, domains
+   * - ``default``
+     - default
+     - 64, 4, 4, 4
+   * - ``notdr``
+     - without the TDR
+     - 64, 4, 4, 4
+   * - ``wide``
+     - default
+     - 8, 16, 16, 3 (design-review finding L7)
+   * - ``large``
+     - default
+     - 256, 8, 4, 8
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``lbist_smoke``, ``lbist_register_reset``, ``lbist_register_access``,
+       ``lbist_register_lock``
+     - Register reset values, read and write, reserved bits, unmapped offsets, strobes, and
+       the configuration lock during a run and a tester session
+   * - ``lbist_bad_commands``
+     - Every rejection code in the order of the table, over APB and the TDR, each rejected in
+       its access and in the ERROR register, and the cycles from the access to the rejection
+   * - ``lbist_status_pass_fail``, ``lbist_status_clear``
+     - Completion statuses, the interrupt, CLEAR_STATUS and W1C against a completion
+   * - ``lbist_abort_shift``, ``lbist_abort_capture``, ``lbist_abort_last_cycle``,
+       ``lbist_abort_sweep``, ``lbist_abort_switch``
+     - ABORT in a shift, in a capture, in the cycle the run would post, swept through a run,
+       and during a clock switch: one ABORTED, one interrupt, within the bound
+   * - ``lbist_core_reset``, ``lbist_tdr_reset``, ``lbist_tdr_reset_handshake``,
+       ``lbist_tdr_protocol``
+     - Each reset alone in mid-traffic with an access in the first cycle after it ends; a TDR
+       reset in every phase of the handshake (the access done once or not at all); short and
+       long shifts and updates while not ready
+   * - ``lbist_domain_stop``, ``lbist_tester_domain_stop``, ``lbist_slow_domain``,
+       ``lbist_slow_entry``
+     - A domain clock stopped in mid-capture (TIMEOUT naming it) and restarted (no late
+       pulse, the next run passes), in LBIST and in a tester session; a domain at 1/16 of
+       ``clk``; a slow domain at test-mode entry
+   * - ``lbist_autostart_pass``, ``lbist_autostart_fail``, ``lbist_autostart_first_cycle``,
+       ``lbist_autostart_error``, ``lbist_poweron_scan_stopped``
+     - The power-on program with the model's signature and a wrong one, accesses in the
+       first cycle, a power-on configuration that fails a check, and power-up from a random
+       state with ``scan_clk`` held low
+   * - ``lbist_reset_tester_scan_low``, ``lbist_reset_tester_scan_high``
+     - A core reset in a compression session with ``scan_clk`` stopped low and stopped high
+   * - ``lbist_scan_en_drop_compression``, ``lbist_scan_en_drop_bypass``
+     - ``scan_en`` low for one ``scan_clk`` cycle: TESTER_PROTOCOL, no shift pulse during the
+       capture, EXIT ends with ERROR
+   * - ``lbist_exit_in_capture``, ``lbist_switch_timeout``, ``lbist_watchdog``
+     - EXIT during a tester capture, a clock switch with ``scan_clk`` stopped, and the
+       watchdog
+   * - ``lbist_model_check``
+     - The model's PRPG and MISR steps against values computed from the specification's
+       equations
+   * - ``lbist_run_basic``, ``lbist_run_faults``, ``lbist_stop_pattern``
+     - Fault-free and faulty LBIST runs (stuck-at and transition, one and two pulses, every
+       divider, unequal chain lengths) and stop patterns: pass or fail and the MISR equal to
+       the model's
+   * - ``lbist_campaign``
+     - Many LBIST runs across faults, dividers, pulse counts and chain geometries, each
+       compared with the model
+   * - ``lbist_x_mask``
+     - Chains with X sources masked, the model's signature under two random X fills
+   * - ``lbist_transition_pulses``
+     - Transition faults detected with two pulses and not with one, as the model predicts
+   * - ``compression_random``, ``compression_encoded``
+     - Compression shift phases from random channel data and from encoded cubes, with
+       per-pattern masks: every chain load and ``scan_out`` after every edge against the
+       model, and the encoder's rate over random cubes with 2% care bits
+   * - ``bypass_data``
+     - Data through the bypass paths, unused outputs low
+
+The OCC has a unit testbench of its own (``dv/lbist/unit/occ``), with expected values from
+the OCC rules of the specification: pulse counts, the handshake, stopped and restarted
+clocks and reset with the clock stopped.
+
+Checks
+~~~~~~
+
 The logic BIST subsystem has its own targets, which ``make lint``, ``make elab``,
 ``make test`` and ``make mutants`` run beside those of the memory BIST: ``lint-lbist``,
 ``elab-lbist``, ``test-lbist`` and ``mutants-lbist``. Coverage and proofs of the subsystem
@@ -775,7 +904,7 @@ test list. The rows of a unit join ``make mutants-lbist`` when the unit's own te
    * - ``lbist_occ``
      - ``rl_lbist_occ``
      - 61, 62
-     - not yet, because the OCC unit testbench ``occ_unit`` is a known failure
+     - not yet, because row 61 survives (see Known issues)
 
 Every row, in CI or not, was also run by hand with
 ``python3 scripts/mutants.py run --block lbist``. Rows 40 and 44 survive and are waived as
