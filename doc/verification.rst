@@ -758,7 +758,7 @@ Configurations
      - 8, 16, 16, 3 (design-review finding L7)
    * - ``large``
      - default
-     - 256, 8, 4, 8
+     - 130, 3, 5, 5 (more chains than MISR inputs, so chains fold onto them)
 
 Tests
 ~~~~~
