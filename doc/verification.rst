@@ -247,8 +247,9 @@ sweep.
      - Old or new repairs in every collar together
      - ``meet_abort_chain``
    * - ``ABORT`` swept across the end of a run, a command queued behind
-     - Own status or ``ABORTED`` at every point, both seen, queue flushed. The cycle at
-       which the status changes is not checked
+     - At every point the exact status of the ABORT cycle rule, and records, FAIL, TESTED and
+       verdicts equal to the model for the reads each memory made; the load behind posts
+       ``ABORTED`` and is flushed or stopped with its image discarded
      - ``meet_abort_end``
    * - ``ABORT`` at every cycle of a run whose reads all fail
      - Reads in flight are logged, one record per read
@@ -257,7 +258,8 @@ sweep.
      - Ends within the hold timeout, every observation logged or dropped
      - ``meet_abort_hold``
    * - ``ABORT`` swept across the watchdog limit, a command queued
-     - ``ABORTED`` or ``TIMEOUT``, an aborted run flushes the queue
+     - ``ABORTED`` exactly when the abort comes before the watchdog's stop cycle, ``TIMEOUT``
+       from it on; the command behind always posts ``ABORTED``
      - ``meet_watchdog_abort``
    * - A command written right after ``ABORT``, over APB and racing from the TAP
      - Not flushed when the abort comes first
@@ -266,7 +268,8 @@ sweep.
      - One ``ABORTED`` per command
      - ``meet_abort_tap_reset``
    * - ``WATCHDOG`` reached in the cycle a run ends
-     - Order free, the command behind runs
+     - The limit swept one cycle at a time, the status exact by the watchdog cycle rule (a
+       record in the very cycle the count reaches the limit gives OK), the command behind runs
      - ``meet_watchdog_end``
    * - TAP reset during a rejected TAP write and during a TAP ``LOG_POP``
      - Performed once or not at all
@@ -379,8 +382,10 @@ intermittent cell that always fires) makes a lane fail the same reads on every r
      - ``ABORT`` a few cycles after a chosen failing read, and ``WATCHDOG`` set to the time of
        a failing read, with retest 1 to 7. The records of each memory must equal the model's
        prediction for the reads it was given at its SRAM port, each failing read classified
-       over the retests it received. A memory stopped short of its last read must be
-       incomplete. The test fails unless both stops cut reads short of their retests.
+       over the retests it received. The status must be exact for both stops, and each
+       memory's verdict must be the complete run's verdict when it made every read (retests
+       included) and incomplete otherwise. The test fails unless both stops cut reads short of
+       their retests and some stopped run leaves a memory with every read made.
    * - ``lane_conservation``
      - Two runs into a log that is read only afterwards, so that the second merges into the
        first, with retest 0 to 7, both policies and a stalled, random or unused stream.
