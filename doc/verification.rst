@@ -76,8 +76,8 @@ default ``NUM_SLOT`` (8), ``FIFO_DEPTH`` (64) and ``UCODE_DEPTH`` (32).
      - The 3 memories of the layout wrapper around the synthesized netlist. It is built
        only by ``make pnr`` (``syn/netlist_march.sh``), never by ``make test``
 
-The ``unit_regs`` build starts with ``dv/unit/regs/rl_regs_gen.py``, which compiles a
-small C program that includes ``sw/rl_regs.h`` (gcc, C99, warnings as errors) and writes
+The ``unit_regs`` build starts with ``dv/unit/regs/rl_regs_gen.py`` (see Check runner),
+which compiles a small C program that includes ``sw/rl_regs.h`` (gcc, C99, warnings as errors) and writes
 every macro into the build folder as a SystemVerilog constant. The testbench compares the
 constants with ``rl_pkg`` and with the register map of the specification, and uses them as
 software would, through APB and the TAP, with stand-ins for the scheduler, the repair unit
@@ -420,8 +420,9 @@ Units and features
 Checks
 ------
 
-Each check is one make target. CI runs the first six with ``bash .ci/run``. The last three
-run outside CI, because the synthesis and the layout take hours on the shared machine.
+Each check is one make target. CI runs the first six with ``bash .ci/run``, through their
+block targets (see Check runner). The last three run outside CI, because the synthesis and
+the layout take hours on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +469,156 @@ run outside CI, because the synthesis and the layout take hours on the shared ma
        on the ``netlist`` configuration under Verilator
      - no
 
+Check runner
+~~~~~~~~~~~~
+
+Each check target runs one block target per block of the repository. For the memory BIST
+these are ``make lint-mbist``, ``elab-mbist``, ``test-mbist``, ``coverage-mbist``,
+``formal-mbist`` and ``mutants-mbist``, and ``make lint`` runs every ``lint-`` target, and so
+on. A block joins a check with its target in the list of that check in the ``Makefile`` and
+a chain of its targets in ``.ci/run``.
+
+``.ci/run`` installs the system packages that the checks use and runs the block targets in
+chains. The targets of a chain run in turn and the chains run side by side. The memory BIST
+has three chains: ``test-mbist`` and then ``coverage-mbist``, which reads the data of the
+test run, ``mutants-mbist`` alone, and ``lint-mbist``, ``elab-mbist`` and ``formal-mbist`` in
+turn. Each output line carries its target's name in brackets. The run ends with the wall time
+and CPU seconds of each target, the CPU seconds of the package installation, the sum of the
+CPU seconds of each block's targets, and the CPU seconds of the whole run with its children.
+A CI machine may have only 2 cores, where the run takes about its CPU time divided by two, so
+the checks are planned by these CPU seconds. Under ``make -j`` the check command also runs
+its targets side by side, and coverage waits for a test run named on the same command line.
+
+``make test`` and ``make mutants`` take every Verilator run, C++ compile job and test run
+from a GNU make jobserver. Run alone, each opens its own pool of ``JOBS`` slots (the number
+of cores unless you set ``JOBS``). Under ``make -j`` or ``.ci/run`` they use the caller's
+pool instead, so the two can run together without loading the machine past its cores.
+``.ci/run`` opens one slot per core. ``make lint`` and ``make formal`` run up to four
+processes each outside the pool. The test runner starts the build of ``many`` first, because
+it runs the four seeds of the repair campaign, which can run side by side, then that of
+``mixed``, which runs most of the tests, and then the others by their number of tests. Within
+each build the tests that run for minutes start first, so that a machine with two cores does
+not end the run waiting on one of them. The mutant run starts the mutants of each test as
+soon as that test has passed on the clean build.
+
+Before a build is verilated, one step of the test runner writes the sources that the build
+reads from its own folder, and ``make test`` and ``make mutants`` both call it. For a
+top-level build it copies ``dv/tests`` and blanks in the copy the dispatch process of every
+test that the build does not run, keeping the line numbers, so the tasks of those tests are
+never compiled. The build fails if a test that it should run has no dispatch process or has
+two. For the ``unit_regs`` build it runs ``dv/unit/regs/rl_regs_gen.py`` on
+``sw/rl_regs.h``. ``--build-only`` builds the configurations and runs no test.
+
+The C++ optimization level is chosen per kind of code. The generated files that hold only
+test processes are compiled at ``-O0``, as Verilator's code that runs once, because those
+processes spend almost all of their time suspended. The evaluation code is compiled at
+``-O1``, except in the builds whose tests run for seconds only (``default``, ``noserial``, the
+two fail-log unit builds and the register header unit build), which compile it at ``-O0``.
+The generated files of a top-level build that are smaller than 400 KB are compiled in
+groups of about that size (``GROUP_BYTES``), after the files of the test processes have been
+taken apart, because starting the compiler and loading the precompiled header cost about as
+much as the code of a small file. Compiled by hand one job at a time, a ``notap`` build of one
+test took 118 CPU seconds with one object per file and 76 with the groups, and its test ran
+equally fast. With three job slots on the shared machine, the test runner built every
+configuration of the test list in 1,305 CPU seconds (156 to verilate, 1,149 to compile), where
+it had taken 2,038 with one object per file on the RTL of version 1.0 (``--build-only``, not a
+make target). The mutant builds keep one object per file (see below). ``-O2`` for the evaluation code
+of ``mixed`` took 38% more compile time and made ``poweron_smoke`` 20% slower, and ``-O2`` for
+Verilator's run-time library changed nothing measurable, so neither is used.
+
+The C++ compiler runs through ccache. Its cache sits in the build folder (``build/sim/ccache``
+and ``build/mutants/ccache``, or ``build/ci/ccache`` for the whole CI run), so it works with an
+empty home folder, and a later run compiles only what has changed. The mutant run builds each
+configuration that its rows name once without a mutant, with the tests that those rows name,
+and checks that each of those tests passes there. Each mutant is then built with the same
+sources and options except its own file, one object per generated file, so ccache serves
+every object that the mutant leaves unchanged. Mutant builds turn off Verilator's DFG
+optimizer (``-fno-dfg``), which numbers its temporaries across the whole design, because with
+it a one-line change renumbers them in every generated file and no object is reused. A mutant
+whose generated headers differ from those of the clean build gets no object from the cache,
+because every object includes all of them, so its evaluation code is compiled at ``-O0``
+instead of ``-O1``, which takes less CPU time. A mutant's test is stopped at its first failed
+check, a line ``[cycle] ERROR:`` of a top-level test or ``ERROR cycle`` of a unit testbench,
+because that check already fails the test. The simulator's output is line-buffered
+(``stdbuf -oL``) so that the line reaches the log at once. ``--ids`` and ``--units`` run part
+of the table.
+
+The time limits count CPU seconds, so that a busy machine with few cores does not time out a
+check that an idle one passes. A test stops at 900 CPU seconds (``--timeout`` of the test
+runner), a mutant's test at 20 times the CPU seconds of its clean run and at least 600, and a
+proof at 300 CPU seconds (``FORMAL_TIMEOUT``). Each of them is also stopped after four times
+its limit in wall time, and a check stopped at a limit fails.
+
+Each build prints its verilate and compile CPU seconds and each test its run CPU seconds. The
+test runner ends with the CPU seconds of each build and of its test runs, and the mutant run
+with those of its clean builds, clean runs, mutant builds and mutant runs.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+Verilator evaluates every combinational block in every cycle, whether or not a register takes
+its result. Wide searches whose result only a stage register takes are therefore functions
+called inside that register's process, which Verilator runs only in the cycles that load the
+stage, while synthesis builds the same logic as from a combinational block. This is done for
+the combination search and the line placement of ``rl_bira_pivot``, and for the round-robin
+pick, the fail event and the per-bit record of ``rl_ora_arb``. The count planes of
+``rl_ora_store`` add a retest one plane at a time on whole vectors, and the row loop of the
+lane queue and the entry loop of the fail log run only in cycles that write. Each change was
+proved equivalent to the code before it: a Yosys miter of the two versions of the module,
+proved sequentially equivalent by ABC ``dprove`` (``rl_bira_pivot`` and ``rl_ora_arb`` at the
+default parameters, ``rl_ora_store`` for 144-bit, 21-bit and serial lanes, ``rl_ora_log`` at
+64 and 4 entries). A mutant of each new module fails the same check.
+
+The table gives the CPU seconds of single tests before and after these changes. They were
+measured by hand, not by a make target: both versions were built with the Verilator command
+and compile options of the test runner (coverage on for ``mixed``, off for ``many``) with the
+same tests, and each pair ran side by side on the shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16
+
+   * - Test and seed
+     - Build
+     - Version 1.0
+     - Now
+   * - ``march_faults`` 1
+     - ``mixed``
+     - 2.7
+     - 1.7
+   * - ``poweron_smoke`` 1
+     - ``mixed``
+     - 34.7
+     - 21.0
+   * - ``lane_group_flood`` 1
+     - ``mixed``
+     - 86.1
+     - 48.9
+   * - ``lane_double_read_split`` 1
+     - ``mixed``
+     - 100.5
+     - 59.9
+   * - ``serial_stuck_sweep`` 2, default program
+     - ``mixed``
+     - 25.3
+     - 15.7
+   * - ``repair_campaign`` 1, 1,260 maps
+     - ``many``
+     - 80.9
+     - 66.1
+   * - ``diagnosis_campaign`` 1
+     - ``many``
+     - 24.0
+     - 20.4
+
+A profile of ``lane_group_flood`` (perf on a build with Verilator ``--prof-cfuncs``) put about
+6% of the time in the combination search of ``rl_bira_pivot`` and 7% in the fail arbiter
+before the changes, and neither above 1% after them. The rest is spread over the units and
+the bound checkers, with about 12% in Verilator's run-time checks of assertion control and 6%
+in the log sums and duplicate-key check of ``rl_ora_log_checker``. The CRC loops of the eFuse image builder
+take under 1% of a ``mixed`` test and under 0.3% of the repair campaign, so they are left as
+they are.
+
 Coverage
 ~~~~~~~~
 
@@ -509,13 +660,16 @@ row whose old text has left its file, or more than two waivers. A row whose text
 run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning
 in their waiver field. No equivalence proof with eqy or mcy was run for them.
 
-The mutants of rows 17 and 31 reorder delayed-assignment members of the generated root
-class, and that of row 27 renames a trigger member, whose name is a hash of its expression.
-Every object includes that class, so none of their objects comes from the compiler cache.
-A mutant whose generated headers differ from those of the clean build is therefore compiled
-with its evaluation code at ``-O0`` instead of ``-O1``. In ``make mutants`` this took
-about 190 CPU seconds for each of these rows instead of about 390, and each of their tests,
-slower at ``-O0``, failed within 60,000 cycles.
+The mutant of row 31 reorders delayed-assignment members of the generated root class, and
+that of row 27 renames a trigger member, whose name is a hash of its expression. Every object
+includes that class, so none of their objects comes from the compiler cache, and their
+evaluation code is compiled at ``-O0`` (see Check runner). In the last ``make mutants`` each
+of these two rows took about 70 CPU seconds, against 7 to 21 for the other rows, and each of
+their tests, slower at ``-O0``, failed within 60,000 cycles.
+
+The simulation-speed changes of ``rl_ora_arb`` moved the lines of rows 19, 21 and 22 by one
+to seven lines without changing their text, and the run applies each of them to the nearest
+line that holds it, as it prints.
 
 Where the test list holds a shorter test that kills a row's mutant, the row names that test,
 so that the clean run is short as well. Row 16 names ``serial_same_direction``, which in
@@ -523,10 +677,10 @@ so that the clean run is short as well. Row 16 names ``serial_same_direction``, 
 in and passes without the mutant in 93,000 cycles. ``serial_stuck_sweep`` with seed 3,
 which it named before, takes 1.1 million cycles in ``make test``.
 
-One run of ``make mutants`` with three job slots, on a machine shared with other builds,
-killed 28 rows, left rows 6 and 11 as their waivers state, and used 2,547 CPU seconds: 595
-for the two clean builds, 174 for the clean runs, 1,650 for the mutant builds and 128 for
-the mutant runs.
+The last run of ``make mutants``, with two job slots on a machine shared with other builds,
+killed 28 rows, left rows 6 and 11 as their waivers state, and used 728 CPU seconds: 149 for
+the two clean builds, 32 for the clean runs, 530 for the mutant builds and 17 for the mutant
+runs.
 
 Formal proofs
 -------------
@@ -701,6 +855,116 @@ Assertions in simulation
    * - ``rl_tap_checker``
      - Every TAP access that reaches the core is answered within 64 core cycles
 
+Synthesis and layout
+--------------------
+
+The flow is the stock OpenROAD flow for ASAP7, driven by ``syn/config.mk`` and one SDC
+(``syn/constraint.sdc``). The core clock has a 2,350 ps period (425 MHz) and TCK 10,000 ps,
+every port has a minimum and a maximum delay against its own clock, and the two clocks are
+asynchronous. The port delays count from the clock pin of one flop inside the block, so after
+clock-tree synthesis the logic outside is taken to sit behind the same clock tree, at each
+corner. Against an ideal clock edge the 50 ps minimum input delay failed hold by the whole
+insertion delay of the tree (about 250 ps at the slow corner). An SRAM macro is never the
+reference, because the tree reaches the macro clock pins about 20 ps after the flops and every
+hold requirement on a port would move by that much. Clock-tree synthesis repairs hold to 20 ps
+above zero (``HOLD_SLACK_MARGIN``), because the parasitics of global routing have taken up to
+8 ps of hold slack at the fast corner after a repair to zero. Timing is checked at the slow
+(WC) and fast (BC) corners.
+
+Synthesis uses the slang front end and keeps the unit hierarchy, so that ABC maps one unit at
+a time and the statistics give cells and flops per unit. The slang front end gives every
+instance a module of its own. A collar drives whole signals of its own collar interface and
+chain link, but each sequencer slot (``rl_seq``) drives only its own elements of the slot
+interface, and the front end ties the other elements of such an output to x when the
+hierarchy is kept. That leaves several drivers on one net, so ``syn/canonicalize.tcl`` runs
+``syn/drop_x_drivers.py`` on the elaborated design to remove the x drivers. Before placement,
+``make synth`` leaves out every path that starts at the reset synchronizer or passes the
+unit-reset or soft-reset net, because those nets reach every reset flop without a buffer tree
+until placement. The layout times them. Yosys took 189 minutes for the full-size design (37 of
+them suspended), because the flow's hierarchical synthesis makes a module of every instance
+and ABC maps each of the 64 lanes and 64 collars on its own.
+
+Layout build
+~~~~~~~~~~~~
+
+``syn/rl_pnr_top.sv`` wraps ``rl_top`` with three ASAP7 fakeram macros, each behind a real
+collar, with one slot, a 4-entry fail log and 4 microcode elements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 25 25
+
+   * - Memory
+     - Macro
+     - Collar
+     - Group
+   * - 0
+     - ``fakeram7_256x32``
+     - parallel
+     - 0
+   * - 1
+     - ``fakeram7_64x21``
+     - parallel
+     - 0
+   * - 2
+     - ``fakeram7_128x64``
+     - serial
+     - 1
+
+The macros have no redundancy pins, so the spare-row and spare-column outputs stay ports.
+Their simulation models are in ``syn/models``. The netlist testbench uses the models in
+``dv/tb/netlist``, which keep the array in the testbench SRAM so that faults can be injected.
+If you change the memory table of the wrapper, change the ``netlist`` configuration of
+``dv/tb/tb_cfg_pkg.sv`` and ``syn/tb_netlist_reset.sv`` with it.
+
+The layout build is past the 40,000-cell line for one layout run, and three memories with one
+slot are already its smallest sensible size. ``make pnr`` therefore lays it out part by part
+from the same config and SDC. It synthesizes the wrapper once with the unit hierarchy kept,
+starts the two netlist checks in the background on that whole netlist, and cuts five parts out
+of it with ``syn/pnr_cut.tcl``: the memory side (the top level with the three macros, the
+collars, ``rl_sched``, ``rl_seq`` and the glue, where the four large units are removed and
+their connections become part ports), ``rl_ora``, ``rl_bira``, ``rl_access`` and
+``rl_repair``. Each part runs floorplan, placement, clock tree, routing and finishing, two
+parts at a time (``RL_PNR_PARTS``, ``RL_PNR_JOBS`` and ``NUM_CORES`` override the choice).
+Every part port carries the port delays of the SDC, and paths between parts are not timed.
+``syn/pnr_summary.py`` then prints one line per part and a total: routed or not, router DRC
+count, worst setup and hold slack per corner and per clock, cell count and area. It fails on
+a missing report, a figure it cannot parse, an unrouted net, a DRC violation or a negative
+slack.
+
+The last ``make pnr`` run was made in two goes from the same netlist, config and SDC. The
+first synthesized the wrapper, cut the five parts, passed both netlist checks and took the
+memory side and ``rl_ora`` through global routing, two parts at a time on two cores each,
+and was stopped in their detailed routing. The second resumed those two parts at detailed
+routing on three cores each, then laid out ``rl_access`` and ``rl_repair`` on four cores each
+and ``rl_bira`` on six, never more than two parts at a time, and ``syn/pnr_summary.py``
+passed all five. The detailed routing of the memory side took 41 minutes and peaked at
+7.6 GB, so keep ``RL_PNR_JOBS`` at two on a machine of 24 GB that runs other work.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+Both checks run on the synthesized netlist of the layout build with the ASAP7 cell models
+(``*RVT*.v`` and ``empty.v`` from the platform).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 25 57
+
+   * - Check
+     - Script
+     - What it does
+   * - Reset from X
+     - ``syn/netlist_reset.sh``
+     - Icarus, every flop unknown at time 0, both resets held for 20 cycles, then every
+       control output must be 0 or 1 for 200 cycles
+   * - March C- with faults
+     - ``syn/netlist_march.sh``
+     - Verilator (``--x-initial unique``, ``+verilator+rand+reset+2``, nonblocking models of
+       the library's sequential cells), the ``march_faults`` test of the testbench on
+       ``tb_top`` built with ``RL_NETLIST``, every record, flag and verdict compared with the
+       reference model
+
 What was run and what was not
 -----------------------------
 
@@ -711,36 +975,41 @@ In CI
 ~~~~~
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
-``make formal`` and ``make mutants``. Their figures come from one whole ``.ci/run`` of the
-current RTL and scripts on a clean clone, on 8 cores with nothing else running, which
-passed. No run on 2 cores was made (see Not run).
+``make formal`` and ``make mutants`` through their block targets (see Check runner). Their
+figures come from one whole ``.ci/run`` of version 1.0 on a clean clone, on 8 cores with
+nothing else running, which passed. The current scripts, with the block targets and the
+simulation-speed changes, have not been run whole. ``make mutants``, ``make lint`` and
+``make elab`` were run on the current RTL, and the changed RTL was checked by the
+equivalence proofs under Simulation speed. No run on 2 cores was made (see Not run).
 
 By hand only
 ~~~~~~~~~~~~
 
 These checks run outside CI, because they take hours or a machine of their own:
 
-* ``make synth`` at full size. It has finished once on the current RTL, after 189 minutes
-  in Yosys. Its timing is before placement and at the slow corner only.
+* ``make synth`` at full size. It has finished once on the RTL of version 1.0, after 189
+  minutes in Yosys. Its timing is before placement and at the slow corner only.
 * ``make synth-pnr``, on the layout build.
 * ``make pnr``, which also runs the two netlist checks on the synthesized netlist of the
   layout build: the reset from X in Icarus, and ``march_faults`` on the ``netlist``
-  configuration under Verilator. Its run on the current RTL, made in two goes (see the
-  README), routed all five parts with no DRC violation and no negative slack at either
-  corner, and both netlist checks passed.
+  configuration under Verilator. Its run on the RTL of version 1.0, made in two goes (see
+  Synthesis and layout), routed all five parts with no DRC violation and no negative slack
+  at either corner, and both netlist checks passed.
 
-A few figures of Known issues come from runs that no target makes: the comparison of the
-nonblocking flop models with the library models in Icarus, a profile of
-``serial_stuck_sweep``, and the CPU time of tests built without coverage.
+A few figures of Known issues and of this page come from runs that no target makes: the
+comparison of the nonblocking flop models with the library models in Icarus, the profiles of
+``serial_stuck_sweep`` and ``lane_group_flood``, the CPU time of tests built without
+coverage, the CPU time of single tests before and after the simulation-speed changes, and
+the equivalence proofs of those changes.
 
 Not run
 ~~~~~~~
 
 The following is not run by any target or by hand:
 
-* ``.ci/run`` on a machine with 2 cores. At the CPU time of the 8-core run it would take at
-  least two hours of an otherwise idle machine, so the 2-core time is only estimated from
-  the CPU seconds that ``.ci/run`` printed.
+* ``.ci/run`` on a machine with 2 cores. At the CPU time of the 8-core run of version 1.0 it
+  would take at least two hours of an otherwise idle machine, so the 2-core time is only
+  estimated from the CPU seconds that ``.ci/run`` printed.
 * Placement, routing and any timing after placement of the full-size design, and its
   timing at the fast corner. Only the layout build is laid out, part by part, and paths
   between its parts are not timed.
