@@ -6,9 +6,13 @@ of memories in lockstep, with double reads for deceptive read-destructive faults
 failing cell in a deduplicating fail log, analyses redundancy over two spare rows and two spare
 columns per memory, and applies soft repairs from an eFuse image and from its own analysis.
 
-Version 1.0. Every feature of the specification is in the RTL and wired into the top, and
-the layout build passes `make pnr` part by part. The open items are listed in the Known
-issues page.
+Version 1.0 was released with every feature of the specification in the RTL and wired into
+the top, and with the layout build passing `make pnr` part by part. Since then the
+specification states one outcome for a stopped run and the exact abort cycle rule, and a
+serial memory's spare column is flagged defective only on exact evidence; the RTL and the
+tests follow, but the layout has not been run again on that RTL. The repository also holds a
+logic BIST and scan-compression subsystem, described below. The open items are listed in the
+Known issues page.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -49,7 +53,11 @@ issues page.
   to a record stream or through per-source holding registers, and can hold the groups when full.
 - Built-in redundancy analysis (online must-repair, pivoting at group end), per-memory verdicts.
 - Defective-spare flags kept until core reset and never allocated again, carried in the eFuse
-  image (version 2) so that the next power-on avoids those spares too.
+  image (version 2) so that the next power-on avoids those spares too. On a serial memory a
+  spare column is flagged only on a failure that the location rule makes exact, so a
+  mislocated fault never condemns a good spare.
+- A run stopped by an abort or the watchdog judges each memory by the reads that reached it:
+  a memory that made every read gets the complete run's verdict, any other reads incomplete.
 - eFuse image load with CRC-32 (versions 1 and 2), merge with new repairs, soft-repair chain
   shift and verify, and a power-on sequence started by `autostart` that reruns the groups of
   unconfirmed serial repairs and merges again, in up to two rounds.
@@ -209,22 +217,75 @@ part (the memory side, `rl_ora`, `rl_bira`, `rl_access` and `rl_repair`) from on
 SDC. The flow, the constraints, the parts and the netlist checks are described under Synthesis
 and layout in the Verification page.
 
+## Logic BIST subsystem
+
+Beside the memory BIST, and usable without it, the repository holds an at-speed logic BIST
+and scan-compression subsystem for the logic cores of the same die (`rl_lbist_top`, RTL in
+`rtl/lbist/`, testbench in `dv/lbist/`, specification in the Reedling-LBIST interface
+specification, register header `sw/rl_lbist_regs.h`). It builds, lints and tests with no
+memory BIST file, and the memory BIST with none of its files; the two share only the generic
+synchronizers and clock wrappers of `rtl/common`.
+
+```
+ APB4 ────┐
+ 1687 TDR ┤ rl_lbist_access ── commands ── rl_lbist_ctrl ── scan enable, capture requests ──┐
+          │  registers, TDR,     status     (LBIST sequence, tester capture,                │
+          │  power-on program               time-outs, codec clock mux)                     │
+ scan_in ─┼────────▶ rl_lbist_prpg (PRPG, decompressor, phase shifter) ──▶ chain_si         │
+ scan_clk ┤          rl_lbist_compact (masks, compactor, MISR) ◀────────── chain_so         │
+ scan_out ◀┘                                                                                │
+ dom_clk[d] ──────▶ rl_lbist_occ x NUM_DOMAIN ──▶ cut_clk[d] ◀───────────────────────────────┘
+```
+
+- LBIST runs from APB, the IEEE 1687 TDR or the power-on program (`autostart`, with
+  `lbist_done` and `lbist_pass`): a 64-bit PRPG and phase shifter load the chains, a 64-bit
+  MISR compacts them, and the signature is compared with the expected one, with stop
+  patterns to find the first failing pattern.
+- Compression mode for the tester: a continuous-flow decompressor with channel injection,
+  static and per-pattern chain masks, and an XOR compactor onto the scan-out channels.
+  Bypass mode concatenates the chains.
+- One OCC per core clock domain gives exactly one or two pulses of the domain's own clock per
+  capture (two pulses is the at-speed transition test), with a four-phase handshake, a shift
+  permit that keeps the shift and capture gates apart, and capture time-outs.
+- Every malformed command is rejected on its access and in a sticky error register, and
+  every accepted command ends in one completion status with an interrupt.
+
+Build parameters: `NUM_CHAIN` (64), `NUM_SCAN_IN` and `NUM_SCAN_OUT` (4), `NUM_DOMAIN` (4),
+`MAX_SHIFT` (4,096) and `HAS_TDR` (1). Two builds are shipped: `rtl/rl_lbist_default.f` and
+`rtl/rl_lbist_no_tdr.f` (define `RL_LBIST_NO_TDR`). Its checks are the `-lbist` targets of the
+check command (`lint-lbist`, `elab-lbist`, `test-lbist`, `mutants-lbist`); coverage, proofs
+and its layout are not run yet (see Known issues).
+
+| item | target | result | measured by |
+| --- | --- | --- | --- |
+| test suite | every test passes | TESTS_LBIST | `make test` (`test-lbist`) |
+| LBIST runs against the model | at least 500 runs, pass/fail and signature equal to the model's in every run | 525 of 525 on the default build and 525 of 525 on `large` (`lbist_campaign`), besides every run of the other LBIST tests | `make test` |
+| compression | at least 98% of random cubes with 2% care bits encoded on the default build, every encoded cube loaded exactly | 200 of 200 cubes encoded (100%), every care bit of every cube loaded through the RTL (6,000 care bits, 0 wrong) | `make test` (`compression_encoded`) |
+| at-speed capture | in two-pulse mode the launch and capture pulses are consecutive `dom_clk` cycles, no pulse outside a window | checked by the clock monitor of every `cut_clk` in every test (two-pulse spacing equal to one domain period, pulse widths, no pulse outside a window), with domain clocks of 2.4 ns (417 MHz) to 6.1 ns and one at 1/16 of `clk`, stopped and restarted | `make test` |
+| bad commands | error status within 64 cycles | worst 7 cycles (TDR path, from the access's arrival in the core half), 2 cycles over APB | `make test` (`lbist_bad_commands`) |
+| mutants | 30 rows, each killed or, at most two, waived | MUTANTS_LBIST | `make mutants` (`mutants-lbist`) |
+| lint and elaboration | clean | clean on `lbist_default`, `lbist_no_tdr` and `lbist_wide` | `make lint`, `make elab` |
+| size and timing on the way | under 40,000 cells, 425 MHz at the slow corner | 11,391 cells and 1,252 flops (`rl_lbist_ctrl` 4,319, `rl_lbist_access` 3,430, `rl_lbist_prpg` 798, the compactor and OCCs flattened into the top 2,844); no negative setup slack before placement, worst flop path +615.5 ps, clock-gate latch inputs 0 ps (time borrowing), clocks declared at the ports only | `make synth-lbist` |
+
 ## Documents and folders
 
 The documents are in `doc/`: the Reedling-MBIST interface specification (ports, registers,
-commands, fail records and every rule that the tests check), Verification (test plan,
+commands, fail records and every rule that the tests check), the Reedling-LBIST interface
+specification (the same for the logic BIST subsystem, with its polynomials, injector
+positions, phase-shifter table, cycle counts and bounds), Verification (test plans,
 configurations, what each check runs, the check runner, coverage, mutants, formal proofs,
-synthesis and layout, and what is not run), Design review and Known issues. Software sees the
-block through the register header in `sw/`.
+synthesis and layout, and what is not run), Design review and Known issues, each of the last
+three with a section for the logic BIST subsystem. Software sees the blocks through the
+register headers in `sw/`.
 
 | folder | content |
 | --- | --- |
-| `rtl/` | RTL by unit, file lists per build and the bound checkers (`rl_checkers.f`) |
-| `dv/` | testbench (`tb/`), reference model and behavioural SRAMs (`model/`), tests and test list (`tests/`), unit testbenches (`unit/`), cover points (`cover/`), mutant table (`mutants/`), runner (`run/`) |
+| `rtl/` | RTL by unit, file lists per build and the bound checkers (`rl_checkers.f`); the logic BIST units in `rtl/lbist/`, its file lists `rl_lbist_*.f`, and the generic synchronizers and clock wrappers in `rtl/common/` |
+| `dv/` | testbench (`tb/`), reference model and behavioural SRAMs (`model/`), tests and test list (`tests/`), unit testbenches (`unit/`), cover points (`cover/`), mutant table of both blocks (`mutants/`), runner (`run/`); the logic BIST testbench, model, tests and runner in `dv/lbist/` |
 | `formal/` | SymbiYosys harnesses |
 | `lint/` | Verilator waivers |
-| `scripts/` | lint, elaboration, formal, coverage and mutant scripts |
+| `scripts/` | lint, elaboration, formal, coverage and mutant scripts, and the generator of the logic BIST phase-shifter table |
 | `syn/` | synthesis and layout scripts, constraints, layout wrapper and macro models |
 | `doc/` | interface specification, verification, review table, known issues |
-| `sw/` | C register header, checked against the RTL by the `regs` unit test of `make test` |
+| `sw/` | C register headers: `rl_regs.h`, checked against the RTL by the `regs` unit test of `make test`, and `rl_lbist_regs.h` |
 | `.ci/` | CI entry point |
