@@ -210,6 +210,10 @@ Logic BIST subsystem
        ``scan_clk`` stops within the first two of its edges of a switch that then times out,
        the codec clock stays low (a clean stop, no glitch) until ``scan_clk`` runs again or a
        core reset; the next START_LBIST then ends with TIMEOUT source 8 at its Test mode step.
+   * - No domain clock at exactly 425 MHz in the tests
+     - The testbench's domain clocks run at 2.4 ns to 6.1 ns (the fastest about 417 MHz) and
+       one test at 1/16 of ``clk``. A domain at the full 425 MHz, the same frequency as
+       ``clk`` with a drifting phase, is not among them.
    * - The run watchdog is reached only by a fault
      - Every wait of a run is bounded by CT, so a legal run ends before the watchdog W. The
        watchdog test checks W's value and the TIMEOUT it posts with a run whose waits are long,
