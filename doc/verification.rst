@@ -980,7 +980,9 @@ figures come from one whole ``.ci/run`` of version 1.0 on a clean clone, on 8 co
 nothing else running, which passed. The current scripts, with the block targets and the
 simulation-speed changes, have not been run whole. ``make mutants``, ``make lint`` and
 ``make elab`` were run on the current RTL, and the changed RTL was checked by the
-equivalence proofs under Simulation speed. No run on 2 cores was made (see Not run).
+equivalence proofs under Simulation speed. The test runner built every configuration of the
+test list with the compile groups and ran 70 rows of the test list on them, at least one on
+each configuration, all of which passed. No run on 2 cores was made (see Not run).
 
 By hand only
 ~~~~~~~~~~~~
