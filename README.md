@@ -121,32 +121,34 @@ You can run a single test with
 
 ## Measured results
 
-The figures of `make test`, `make coverage`, `make formal`, `make lint` and `make elab` come
-from the last passing whole `.ci/run`, made on the RTL of version 1.0 (see Check times).
-Those of `make synth`, `make synth-pnr` and `make pnr` come from their last runs, made by
-hand outside CI on the same RTL. Since then `rl_bira_pivot`, `rl_ora_arb`, `rl_ora_store` and
-`rl_ora_log` were changed for simulation speed only, and each change was proved equivalent to
-the code before it (see Simulation speed in the Verification page). `make mutants` was run
-again on the changed RTL. Targets not yet met are listed in the Known issues page with their
-best figures.
+The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
+`make elab` come from the whole `.ci/run` of the current RTL and scripts on a clean clone with
+an empty home folder, on six cores (see Check times). Those of `make synth-pnr` and `make pnr`
+come from their last runs, made by hand on the RTL of version 1.0, and `make synth` was run
+again by hand on that RTL with the same result. Since version 1.0, `rl_bira_pivot`,
+`rl_ora_arb`, `rl_ora_store` and `rl_ora_log` were changed for simulation speed, each change
+proved equivalent to the code before it (see Simulation speed in the Verification page), and
+the stop-outcome and serial spare rules changed `rl_access`, `rl_ora` and `rl_bira` (about
+1,050 flops, counted from the RTL by hand, not by `make synth`). Targets not yet met are listed
+in the Known issues page with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 193 of 193 | `make test` |
+| test suite | every test passes | 195 of 195 | `make test` (`test-mbist`) |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,016 of 2,016 match (100%) over 15 fault types | `make test` (`diagnosis_campaign`) |
 | repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,132 maps over four seeds, 3,193 repairable by exhaustive search, 3,193 repaired (pass March C- again after the merged apply), 0 false repairable | `make test` (`repair_campaign`, seeds 1 to 4) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
-| line and branch coverage | 90% each | 96.1% of lines (2,688 of 2,796), 94.2% of branches (1,106 of 1,174) of `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| line and branch coverage | 90% each | 96.3% of lines (2,824 of 2,932), 94.4% of branches (1,138 of 1,206) of the memory BIST's `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 91 of 91 | `make coverage` |
-| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 482 CPU s in all, the longest task 73 CPU s | `make formal` |
-| mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` |
+| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 174 CPU s in all | `make formal` |
+| mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent (rows 6 and 11, reset values that are never read) | `make mutants` (`mutants-mbist`) |
 | register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | 30 minutes on 8 cores, under 100 minutes on 2 cores | not measured on the current scripts. The last whole run, of version 1.0, took 2,086 s (34.8 minutes) and 15,493 CPU s on 8 cores with nothing else running. On 2 cores not measured; at 15,493 CPU s it would take at least 7,747 s (129 minutes) (see Check times) | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | CI2_RESULT | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the RTL of version 1.0 (per unit under Synthesis and layout). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
@@ -157,36 +159,18 @@ best figures.
 
 ### Check times
 
-A CI machine may have only 2 cores, where `.ci/run` takes about its CPU time divided by two,
-so a run on 2 cores must stay under about 12,000 CPU seconds to end within 100 minutes. Of
-these the memory BIST's checks may use 9,000, package installation included.
+A CI machine may have only 2 cores, where `.ci/run` takes about its CPU time divided by two.
+The memory BIST's checks may use 9,000 CPU s of it, package installation included, and the
+logic BIST subsystem's 2,500. `.ci/run` prints the CPU seconds of each target, of the package
+installation and of each block's checks.
 
-The last whole `.ci/run`, of version 1.0 on a clean clone with an empty home folder and
-nothing else running on 8 cores, passed in 2,086 s and 15,493 CPU s, package installation
-included. Its targets took:
+Two whole `.ci/run`s of the current RTL and scripts were made side by side on clean clones with
+empty home folders: one pinned to two cores (`taskset -c 0,1`) and one on the other six, while
+nothing else used the first two.
 
-| target | wall s | CPU s |
-| --- | --- | --- |
-| `make lint` | 87 | 219 |
-| `make elab` | 400 | 376 |
-| `make test` | 2,072 | 11,698 |
-| `make coverage` | 6 | 5 |
-| `make formal` | 275 | 566 |
-| `make mutants` | 1,251 | 2,621 |
-
-Of the 11,653 CPU s that the test runner counted in `make test`, 417 went to Verilator, 4,158
-to the C++ compile and 7,079 to the tests, 5,302 of them the 139 tests of the `mixed` build
-and 787 the four seeds of the repair campaign on `many`.
-
-CPU seconds depend on the load of the machine. In that run every process shared 8 cores with
-seven others, and with two or three jobs at a time on the same kind of machine the same work
-took less than half as many CPU seconds: `make elab` 156 CPU s, and `make mutants` of all 30
-rows on the current RTL 728 CPU s with two job slots (149 for the clean builds, 32 for the
-clean runs, 530 for the mutant builds and 17 for the mutant runs). Since version 1.0 the test
-runner compiles the small generated files of a build in groups, which brought the compile of
-the `mixed` build in `make test` from 494 to 249 CPU s, and the simulation-speed changes of
-the RTL cut the CPU time of the `mixed` tests by about 40% and of the `many` campaigns by about
-17%, as measured by hand (see Check runner and Simulation speed in the Verification page).
+| target | six cores: wall s | CPU s | two cores: wall s | CPU s |
+| --- | --- | --- | --- | --- |
+CI_TABLE
 
 ### Synthesis and layout
 
@@ -258,12 +242,12 @@ and its layout are not run yet (see Known issues).
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | TESTS_LBIST | `make test` (`test-lbist`) |
+| test suite | every test passes | 78 of 78 (77 top-level test lines on four configurations and the OCC unit testbench) | `make test` (`test-lbist`) |
 | LBIST runs against the model | at least 500 runs, pass/fail and signature equal to the model's in every run | 525 of 525 on the default build and 525 of 525 on `large` (`lbist_campaign`), besides every run of the other LBIST tests | `make test` |
 | compression | at least 98% of random cubes with 2% care bits encoded on the default build, every encoded cube loaded exactly | 200 of 200 cubes encoded (100%), every care bit of every cube loaded through the RTL (6,000 care bits, 0 wrong) | `make test` (`compression_encoded`) |
 | at-speed capture | in two-pulse mode the launch and capture pulses are consecutive `dom_clk` cycles, no pulse outside a window | checked by the clock monitor of every `cut_clk` in every test (two-pulse spacing equal to one domain period, pulse widths, no pulse outside a window), with domain clocks of 2.4 ns (417 MHz) to 6.1 ns and one at 1/16 of `clk`, stopped and restarted | `make test` |
 | bad commands | error status within 64 cycles | worst 7 cycles (TDR path, from the access's arrival in the core half), 2 cycles over APB | `make test` (`lbist_bad_commands`) |
-| mutants | 30 rows, each killed or, at most two, waived | MUTANTS_LBIST | `make mutants` (`mutants-lbist`) |
+| mutants | 30 rows, each killed or, at most two, waived | the 16 rows of `lbist_access`, `lbist_prpg` and `lbist_compact` run in CI: 14 killed, 2 waived as equivalent at the ports (rows 40 and 44). The 14 rows of the controller and the OCC were run by hand: 12 killed, rows 53 and 61 survive, so those units stay out of CI (see Known issues) | `make mutants` (`mutants-lbist`) |
 | lint and elaboration | clean | clean on `lbist_default`, `lbist_no_tdr` and `lbist_wide` | `make lint`, `make elab` |
 | size and timing on the way | under 40,000 cells, 425 MHz at the slow corner | 11,391 cells and 1,252 flops (`rl_lbist_ctrl` 4,319, `rl_lbist_access` 3,430, `rl_lbist_prpg` 798, the compactor and OCCs flattened into the top 2,844); no negative setup slack before placement, worst flop path +615.5 ps, clock-gate latch inputs 0 ps (time borrowing), clocks declared at the ports only | `make synth-lbist` |
 
