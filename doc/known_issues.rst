@@ -157,6 +157,17 @@ Checks not yet run or not yet passing
        15.9 against 11.9). The times without coverage were measured by hand with the test
        runner, because ``make test`` always builds with coverage. The next cut has to come
        from simulation speed of that logic, without a change in its function.
+   * - Layout and full-size synthesis of the changed RTL
+     - ``make pnr`` and ``make synth-pnr`` were last run on the RTL of version 1.0, and
+       ``make synth`` was run again on that RTL only. The simulation-speed changes are proved
+       equivalent, but the stop-outcome and serial spare rules added about 1,050 flops
+       (counted from the RTL by hand), which no layout or synthesis run has seen yet.
+   * - Two tests read less than the ports or check less than they could
+     - ``poweron_smoke`` reads an internal RTL signal (``dut.u_access.confirm_run``), against
+       the rule that tests see only the specification and the ports. ``meet_abort_reads``
+       checks the records of a run aborted at every cycle but not the verdict of a memory
+       that made every read before the abort; ``abort_race`` and ``lane_stop_retest`` check
+       that verdict.
    * - Test time limit
      - A test stops at 900 CPU s. The repair campaign on ``many`` used 798 CPU s as one test
        on an idle machine and passed that limit in a CI run on a busy one, so it runs as four
