@@ -98,7 +98,8 @@ make lint elab test coverage formal mutants
 ```
 
 as its block targets, which for the memory BIST are `make lint-mbist`, `elab-mbist`,
-`test-mbist`, `coverage-mbist`, `formal-mbist` and `mutants-mbist`. It prints the wall time
+`test-mbist`, `coverage-mbist`, `formal-mbist` and `mutants-mbist`, and for the logic BIST
+subsystem `lint-lbist`, `elab-lbist`, `test-lbist` and `mutants-lbist`. It prints the wall time
 and CPU seconds of each target, the CPU seconds of the package installation and of each
 block's checks, and the CPU seconds of the whole run, and it fails if any target fails. The
 job slots, compiler cache, optimization levels, mutant builds and time limits of the runner
@@ -115,6 +116,7 @@ are described under Check runner in the Verification page.
 | `make synth` | full-size synthesis for ASAP7 with the unit hierarchy kept, and slow-corner timing with OpenSTA |
 | `make synth-pnr` | the same for the layout build of `syn/rl_pnr_top.sv` |
 | `make pnr` | OpenROAD flow on the layout build, part by part, the two netlist checks and the routed summary |
+| `make synth-lbist` | synthesis of the logic BIST subsystem's default build for ASAP7 with the unit hierarchy kept, and slow-corner timing with OpenSTA |
 
 You can run a single test with
 `python3 dv/run/run_tests.py --build-dir build/sim --jobs 2 --config mixed --filter NAME`.
