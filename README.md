@@ -107,12 +107,12 @@ are described under Check runner in the Verification page.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build, checkers included, with the waivers of `lint/verilator_waivers.vlt` |
-| `make elab` | Yosys reads every shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds each testbench configuration and unit testbench and runs `dv/tests/test_list.txt`, ending with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, checkers included, with the waivers of `lint/verilator_waivers.vlt` and `lint/lbist_waivers.vlt` |
+| `make elab` | Yosys reads every shipped build and fails on a latch (except the one inside the clock-gate wrapper), a combinational loop, an undriven or a multiply driven net |
+| `make test` | builds each testbench configuration and unit testbench of both blocks and runs `dv/tests/test_list.txt` and `dv/lbist/run/test_list.txt`, ending with `test: N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `dv/cover/`, from the data of the last `make test` |
 | `make formal` | SymbiYosys proofs at small sizes, one line per proof with its result, engine and depth |
-| `make mutants` | runs the test of each row of `dv/mutants/mutants.tsv` on a copy of the design with the row's one-line fault |
+| `make mutants` | runs the test of each row of `dv/mutants/mutants.tsv` (both blocks, deliberate test bugs) on a copy of the design with the row's one-line fault |
 | `make synth` | full-size synthesis for ASAP7 with the unit hierarchy kept, and slow-corner timing with OpenSTA |
 | `make synth-pnr` | the same for the layout build of `syn/rl_pnr_top.sv` |
 | `make pnr` | OpenROAD flow on the layout build, part by part, the two netlist checks and the routed summary |
