@@ -1192,22 +1192,24 @@ In CI
 ~~~~~
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
-``make formal`` and ``make mutants`` through their block targets (see Check runner). Their
-figures come from one whole ``.ci/run`` of version 1.0 on a clean clone, on 8 cores with
-nothing else running, which passed. The current scripts, with the block targets and the
-simulation-speed changes, have not been run whole. ``make mutants``, ``make lint`` and
-``make elab`` were run on the current RTL, and the changed RTL was checked by the
-equivalence proofs under Simulation speed. The test runner built every configuration of the
-test list with the compile groups and ran 70 rows of the test list on them, at least one on
-each configuration, all of which passed. No run on 2 cores was made (see Not run).
+``make formal`` and ``make mutants`` through their block targets (see Check runner), for the
+memory BIST and for the logic BIST subsystem. Their figures come from two whole ``.ci/run``\ s
+of the current RTL and scripts on clean clones with empty home folders, run side by side, one
+pinned to two cores and one on the other six, both of which passed (see Check times in the
+README). Only documents changed after the commit they ran on. The logic BIST subsystem has no
+coverage or formal target yet.
 
 By hand only
 ~~~~~~~~~~~~
 
 These checks run outside CI, because they take hours or a machine of their own:
 
-* ``make synth`` at full size. It has finished once on the RTL of version 1.0, after 189
-  minutes in Yosys. Its timing is before placement and at the slow corner only.
+* ``make synth`` at full size. It has finished twice on the RTL of version 1.0, with the same
+  figures, the second time after 39 minutes in Yosys. Its timing is before placement and at
+  the slow corner only. It has not been run on the RTL with the stop-outcome and serial spare
+  rules.
+* ``make synth-lbist``, once on the current logic BIST RTL, with the clocks declared at the
+  ports only (no generated clocks at the codec clock mux and the ``cut_clk`` outputs).
 * ``make synth-pnr``, on the layout build.
 * ``make pnr``, which also runs the two netlist checks on the synthesized netlist of the
   layout build: the reset from X in Icarus, and ``march_faults`` on the ``netlist``
@@ -1226,9 +1228,10 @@ Not run
 
 The following is not run by any target or by hand:
 
-* ``.ci/run`` on a machine with 2 cores. At the CPU time of the 8-core run of version 1.0 it
-  would take at least two hours of an otherwise idle machine, so the 2-core time is only
-  estimated from the CPU seconds that ``.ci/run`` printed.
+* ``.ci/run`` on a machine that has only 2 cores. The 2-core figure comes from a run pinned to
+  two cores of an 8-core machine whose other six cores were busy.
+* For the logic BIST subsystem: coverage, proofs, timing with generated clocks at both
+  corners, ``make pnr`` and the netlist checks.
 * Placement, routing and any timing after placement of the full-size design, and its
   timing at the fast corner. Only the layout build is laid out, part by part, and paths
   between its parts are not timed.
