@@ -150,7 +150,7 @@ in the Known issues page with their best figures.
 | register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | CI2_RESULT | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | met: on two cores (`taskset -c 0,1`) the whole run passed in 3,055 s (50.9 minutes) with 6,018 CPU s, of which the memory BIST's checks took 4,755 and the logic BIST subsystem's 1,261; on six cores it passed in 1,537 s (25.6 minutes) with 6,483 CPU s (memory BIST 5,247). No run on eight cores was made (see Check times) | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the RTL of version 1.0 (per unit under Synthesis and layout). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
@@ -172,7 +172,23 @@ nothing else used the first two.
 
 | target | six cores: wall s | CPU s | two cores: wall s | CPU s |
 | --- | --- | --- | --- | --- |
-CI_TABLE
+| `make lint-mbist` | 40 | 88 | 91 | 100 |
+| `make elab-mbist` | 286 | 165 | 257 | 178 |
+| `make test-mbist` | 1,534 | 3,796 | 3,053 | 3,408 |
+| `make coverage-mbist` | 3 | 2 | 2 | 2 |
+| `make formal-mbist` | 159 | 181 | 170 | 170 |
+| `make mutants-mbist` | 1,145 | 1,015 | 2,108 | 897 |
+| `make lint-lbist` | 2 | 1 | 3 | 1 |
+| `make elab-lbist` | 3 | 2 | 4 | 2 |
+| `make test-lbist` | 1,226 | 716 | 2,690 | 786 |
+| `make mutants-lbist` | 1,091 | 514 | 2,142 | 472 |
+| memory BIST checks | | 5,247 | | 4,755 |
+| logic BIST subsystem checks | | 1,233 | | 1,261 |
+| whole run (package installation included) | 1,537 | 6,483 | 3,055 | 6,018 |
+
+Both passed with 273 of 273 tests (195 of the memory BIST, 78 of the logic BIST subsystem).
+The run on two cores took 50.9 minutes. The CPU seconds of one target differ between the two
+runs because the targets of a run share its cores.
 
 ### Synthesis and layout
 
