@@ -1053,11 +1053,11 @@ the codec clock returns to ``clk``, and the command ends with TIMEOUT naming the
 IDLE. Should that switch back time out as well, TIMEOUT is still posted, and the mux takes
 ``clk`` as soon as ``scan_clk`` runs.
 
-EXIT_TESTER first switches the codec clock back to ``clk``. If that switch times out (for
-example because ``scan_clk`` is stopped), the select stays on ``scan_clk``, the command ends
-with TIMEOUT (source 8) and the session stays in its mode; a core reset always ends it. A tester capture in progress when EXIT_TESTER is accepted ends
-first (the domains not yet requested are not requested), within ``2 x N x (CT + 2)`` cycles.
-Once the switch has completed, MODE becomes IDLE, test mode is lowered to every OCC and the
+A tester capture in progress when EXIT_TESTER is accepted ends first (the domains not yet
+requested are not requested), within ``2 x N x (CT + 2)`` cycles. EXIT_TESTER then switches the
+codec clock back to ``clk``. If that switch times out (for example because ``scan_clk`` is
+stopped), the select stays on ``scan_clk``, the command ends with TIMEOUT (source 8) and the
+session stays in its mode; a core reset always ends it. Once the switch has completed, MODE becomes IDLE, test mode is lowered to every OCC and the
 command waits for every OCC to report functional mode. It ends with TIMEOUT if that wait runs
 out, with ERROR if TESTER_PROTOCOL or TESTER_TIMEOUT is set when the exit completes, and with
 PASS otherwise.
