@@ -535,15 +535,16 @@ The TDR is 43 bits long. Bit 0 is shifted out first on ``tdr_tdo`` and ``tdr_tdi
 An Update-DR sends an access only when ``READY`` was set at the last Capture-DR and still is,
 and exactly 43 Shift-DR cycles came after that Capture-DR; any other update is dropped. The
 captured ERROR bit shows the outcome of the last update: 1 if it was dropped or its access was
-rejected, 0 if its access was served. A dropped update does not change the ERROR register.
-A request that a TDR reset withdraws before the core half has served it is not served. A sent access crosses
-to ``clk`` by a four-phase level handshake (request, acknowledge, request low, acknowledge
-low) through two-flop synchronizers in both directions, so a reset on either side can neither
-fake nor repeat a transfer. ``READY`` falls when an access is sent and rises when the
-acknowledge has fallen again, within 8 ``tck`` cycles and 10 ``clk`` cycles of the Update-DR
-that sent it, and within the same time after a TDR reset or a core reset has ended. A tester
-waits that long (in Run-Test/Idle) before it captures the result. ERROR then tells whether the access was rejected, and the read
-data of a read is captured at the next Capture-DR.
+rejected, 0 if its access was served. A dropped update does not change the ERROR register. A
+request that a TDR reset withdraws before the core half has served it is not served. A sent
+access crosses to ``clk`` by a four-phase level handshake (request, acknowledge, request low,
+acknowledge low) through two-flop synchronizers in both directions, so a reset on either side
+can neither fake nor repeat a transfer. ``READY`` falls when an access is sent and rises when
+the acknowledge has fallen again, within 8 ``tck`` cycles and 10 ``clk`` cycles of the
+Update-DR that sent it, and within the same time after a TDR reset or a core reset has ended. A
+tester waits that long (in Run-Test/Idle) before it captures the result. ERROR then tells
+whether the access was rejected, and the read data of a read is captured at the next
+Capture-DR.
 
 APB and the TDR share one register space and every rule of this specification. When both
 present an access in the same ``clk`` cycle, the APB access is served in that cycle and the
@@ -681,25 +682,25 @@ leaves test mode as at the end of a run. ABORT during ENTER_COMPRESSION, ENTER_B
 EXIT_TESTER lets the command run to its end and only replaces PASS with ABORTED, so ENTER ends
 in its tester mode with the OCCs in test mode, and EXIT ends in IDLE with every OCC in
 functional mode. ABORTED is posted within ``3 x (CT + 2) + 16`` cycles of the abort in a run,
-and within ``SWITCH_TIMEOUT + 3 x (CT + 2) + 16`` cycles in the other commands. The MISR keeps the value it had when the run stopped.
+and within ``SWITCH_TIMEOUT + 3 x (CT + 2) + 16`` cycles in the other commands. The MISR keeps
+the value it had when the run stopped.
 
 Time-outs and watchdog
 ^^^^^^^^^^^^^^^^^^^^^^
 
-Every wait for OCC reports (entry to test mode, each request's done rising, each request's
-done falling, exit from test mode) starts in the cycle after the controller changes the level
-and ends in the cycle in which the synchronized report is seen; a report not seen within CT
-cycles times out. One domain's handshake, from its request rising to the cycle in which the
-next request may rise, therefore takes at most ``2 x (CT + 2)`` cycles. A clock switch is
-bounded by SWITCH_TIMEOUT cycles. A switch needs at most four falling edges of each of the two
-clocks and two ``clk`` cycles, so SWITCH_TIMEOUT covers a ``scan_clk`` of 2 MHz or faster. A wait that runs out ends the command with TIMEOUT and
-``TIMEOUT_SOURCE`` naming the lowest domain whose report is missing, or the switch. A command
-reports the first time-out it met, and a time-out in a tester session writes
-``TIMEOUT_SOURCE`` at once. A time-out met before an ABORT still ends the run with TIMEOUT, but
-an ABORT accepted in the cycle in which the command posts gives ABORTED (see Abort). The
-watchdog posts TIMEOUT in cycle W exactly. A request
-that timed out is withdrawn (its level falls), and the run leaves test mode as at the end of a
-run.
+Every wait for OCC reports (entry to test mode, each request's done rising, each request's done
+falling, exit from test mode) starts in the cycle after the controller changes the level and
+ends in the cycle in which the synchronized report is seen; a report not seen within CT cycles
+times out. One domain's handshake, from its request rising to the cycle in which the next
+request may rise, therefore takes at most ``2 x (CT + 2)`` cycles. A clock switch is bounded by
+SWITCH_TIMEOUT cycles. A switch needs at most four falling edges of each of the two clocks and
+two ``clk`` cycles, so SWITCH_TIMEOUT covers a ``scan_clk`` of 2 MHz or faster. A wait that
+runs out ends the command with TIMEOUT and ``TIMEOUT_SOURCE`` naming the lowest domain whose
+report is missing, or the switch. A command reports the first time-out it met, and a time-out
+in a tester session writes ``TIMEOUT_SOURCE`` at once. A time-out met before an ABORT still
+ends the run with TIMEOUT, but an ABORT accepted in the cycle in which the command posts gives
+ABORTED (see Abort). The watchdog posts TIMEOUT in cycle W exactly. A request that timed out is
+withdrawn (its level falls), and the run leaves test mode as at the end of a run.
 
 A run also has a watchdog, computed when START_LBIST is accepted from the configuration as
 
@@ -739,10 +740,10 @@ pattern K's unload with the signature that software gave for that point. The MIS
 readable after every run until the next START_LBIST. Software can find the first failing
 pattern by halving the stop pattern against the model's intermediate signatures.
 
-Cycle counts: from the cycle in which ``cut_scan_enable`` rises, the first shift of a phase
-is at cycle S + D − 1 and the last at S + L x D − 1; ``cut_scan_enable`` falls in cycle
-S + L x D, and the first capture request rises in cycle 2 x S + L x D. In the cycle after the
-last capture handshake has ended, ``cut_scan_enable`` rises for the next phase. The capture part of a
+Cycle counts: from the cycle in which ``cut_scan_enable`` rises, the first shift of a phase is
+at cycle S + D − 1 and the last at S + L x D − 1; ``cut_scan_enable`` falls in cycle S + L x D,
+and the first capture request rises in cycle 2 x S + L x D. In the cycle after the last capture
+handshake has ended, ``cut_scan_enable`` rises for the next phase. The capture part of a
 pattern is bounded by ``2 x N x (CT + 2)`` cycles, but its length depends on the domain clocks.
 
 PRPG and phase shifter
@@ -1045,22 +1046,22 @@ Tester modes
 ------------
 
 ENTER_COMPRESSION and ENTER_BYPASS switch the codec clock to ``scan_clk`` (bounded by
-SWITCH_TIMEOUT) and then raise test mode to every OCC (bounded by CT). When both have
-completed the command ends with PASS and MODE becomes COMPRESSION or BYPASS. If the switch
-times out, the mux select returns to ``clk`` and the command ends with TIMEOUT (source 8) in
-IDLE. If the OCC entry times out, test mode is lowered (with the functional-mode wait bounded by CT),
-the codec clock returns to ``clk``, and the command ends with TIMEOUT naming the domain, in
-IDLE. Should that switch back time out as well, TIMEOUT is still posted, and the mux takes
-``clk`` as soon as ``scan_clk`` runs.
+SWITCH_TIMEOUT) and then raise test mode to every OCC (bounded by CT). When both have completed
+the command ends with PASS and MODE becomes COMPRESSION or BYPASS. If the switch times out, the
+mux select returns to ``clk`` and the command ends with TIMEOUT (source 8) in IDLE. If the OCC
+entry times out, test mode is lowered (with the functional-mode wait bounded by CT), the codec
+clock returns to ``clk``, and the command ends with TIMEOUT naming the domain, in IDLE. Should
+that switch back time out as well, TIMEOUT is still posted, and the mux takes ``clk`` as soon
+as ``scan_clk`` runs.
 
 A tester capture in progress when EXIT_TESTER is accepted ends first (the domains not yet
 requested are not requested), within ``2 x N x (CT + 2)`` cycles. EXIT_TESTER then switches the
 codec clock back to ``clk``. If that switch times out (for example because ``scan_clk`` is
 stopped), the select stays on ``scan_clk``, the command ends with TIMEOUT (source 8) and the
-session stays in its mode; a core reset always ends it. Once the switch has completed, MODE becomes IDLE, test mode is lowered to every OCC and the
-command waits for every OCC to report functional mode. It ends with TIMEOUT if that wait runs
-out, with ERROR if TESTER_PROTOCOL or TESTER_TIMEOUT is set when the exit completes, and with
-PASS otherwise.
+session stays in its mode; a core reset always ends it. Once the switch has completed, MODE
+becomes IDLE, test mode is lowered to every OCC and the command waits for every OCC to report
+functional mode. It ends with TIMEOUT if that wait runs out, with ERROR if TESTER_PROTOCOL or
+TESTER_TIMEOUT is set when the exit completes, and with PASS otherwise.
 
 In a tester session the tester owns ``scan_clk``, ``scan_en`` and the channels, and
 ``cut_scan_enable`` follows ``scan_en``. A shift phase is a run of ``scan_clk`` rising edges
@@ -1099,13 +1100,13 @@ Every chain load is therefore a linear function over GF(2) of the channel bits o
 initialization and chain-shift edges, and a test cube's care bits can be solved onto channel
 bits by Gaussian elimination.
 
-The compactor XORs the masked output of every chain i onto channel ``i mod NUM_SCAN_OUT``
-into the scan-out register, which takes a new value at every codec clock edge in a tester
-session. The value on ``scan_out`` after an edge is therefore the compaction of the chain
-outputs before that edge, with the per-pattern mask as it stood before that edge (at preamble
-edge c, rows 0 to c − 1 new and the rest old): after chain-shift edge j it is formed from what the chains showed
-before edge j. In chain i of length ``len_i`` that is the captured bit of flop
-``len_i − 1 − j`` while ``j < len_i``, and a bit loaded in the same phase after that.
+The compactor XORs the masked output of every chain i onto channel ``i mod NUM_SCAN_OUT`` into
+the scan-out register, which takes a new value at every codec clock edge in a tester session.
+The value on ``scan_out`` after an edge is therefore the compaction of the chain outputs before
+that edge, with the per-pattern mask as it stood before that edge (at preamble edge c, rows 0
+to c − 1 new and the rest old): after chain-shift edge j it is formed from what the chains
+showed before edge j. In chain i of length ``len_i`` that is the captured bit of flop ``len_i −
+1 − j`` while ``j < len_i``, and a bit loaded in the same phase after that.
 
 Bypass mode
 ^^^^^^^^^^^
@@ -1126,15 +1127,15 @@ The controller watches ``scan_en`` through a two-flop synchronizer in ``clk``. W
 ``scan_en`` fall, it drops the shift permit, waits S cycles and runs the capture over the
 enabled domains exactly as in LBIST. The permit rises again after the last handshake, once
 ``scan_en`` is seen low. After a tester-protocol error the permit stays low until ``scan_en``
-is seen low, and after a capture time-out in a tester session it stays low for the rest of
-the session. The tester must keep ``scan_en`` low for at least
-``S + 8 + 2 x N x (CT + 2)`` ``clk`` cycles after it lowers it, and it should stop ``scan_clk`` low or
-keep it running during that time. If ``scan_en`` is seen high before the capture has ended,
-TESTER_PROTOCOL is set and the domains not yet requested are not requested; a rise seen in the
-S settle cycles before the first request cancels that capture entirely. A capture that times
-out requests no further domains. CAPTURES counts the tester captures of the session; it is
-cleared when START_LBIST or ENTER is accepted. A capture handshake that times out sets
-TESTER_TIMEOUT and TIMEOUT_SOURCE, and its request is withdrawn.
+is seen low, and after a capture time-out in a tester session it stays low for the rest of the
+session. The tester must keep ``scan_en`` low for at least ``S + 8 + 2 x N x (CT + 2)`` ``clk``
+cycles after it lowers it, and it should stop ``scan_clk`` low or keep it running during that
+time. If ``scan_en`` is seen high before the capture has ended, TESTER_PROTOCOL is set and the
+domains not yet requested are not requested; a rise seen in the S settle cycles before the
+first request cancels that capture entirely. A capture that times out requests no further
+domains. CAPTURES counts the tester captures of the session; it is cleared when START_LBIST or
+ENTER is accepted. A capture handshake that times out sets TESTER_TIMEOUT and TIMEOUT_SOURCE,
+and its request is withdrawn.
 
 Capture and OCCs
 ----------------
@@ -1190,16 +1191,17 @@ Power-on program
 At the end of the first ``clk`` cycle after a core reset, ``autostart`` is sampled into
 ``POWERON.AUTOSTART``. If it is high, the configuration registers are loaded from the ``por_``
 ties (PULSES 2, ``STOP.EN`` 0, ``PATTERN_MASK_EN`` 0, the stop pattern unchanged) and
-START_LBIST is issued with source power-on. The power-on program is checked like
-START_LBIST with codes 8 to 15 only: OCC_NOT_READY is not checked, because the OCC reports
-are still settling in that cycle, and the Test mode step waits for every OCC as in any run,
-so a domain that never reports ends the run with TIMEOUT naming it. In that first cycle a
-command is rejected as BUSY and a configuration write as LOCKED, except ABORT, which ends the
-power-on run with ABORTED, and CLEAR_STATUS. BUSY reads 1 from that first cycle on, also in a
-read whose setup phase ended at the last reset edge. An APB access in that first cycle is applied to
-ERROR before the power-on program's own record. A power-on program that fails a check ends
-with ERROR and its code in the ERROR register, with SOURCE 2. When the power-on run posts its status, ``lbist_done`` rises and ``lbist_pass`` is
-set if the status is PASS. Both hold until the next core reset.
+START_LBIST is issued with source power-on. The power-on program is checked like START_LBIST
+with codes 8 to 15 only: OCC_NOT_READY is not checked, because the OCC reports are still
+settling in that cycle, and the Test mode step waits for every OCC as in any run, so a domain
+that never reports ends the run with TIMEOUT naming it. In that first cycle a command is
+rejected as BUSY and a configuration write as LOCKED, except ABORT, which ends the power-on run
+with ABORTED, and CLEAR_STATUS. BUSY reads 1 from that first cycle on, also in a read whose
+setup phase ended at the last reset edge. An APB access in that first cycle is applied to ERROR
+before the power-on program's own record. A power-on program that fails a check ends with ERROR
+and its code in the ERROR register, with SOURCE 2. When the power-on run posts its status,
+``lbist_done`` rises and ``lbist_pass`` is set if the status is PASS. Both hold until the next
+core reset.
 
 Requests that meet
 ------------------
