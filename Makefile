@@ -24,7 +24,7 @@ BLOCK_TARGETS := $(LINT_TARGETS) $(ELAB_TARGETS) $(TEST_TARGETS) $(COVERAGE_TARG
 
 # Logic BIST units whose mutant rows run, those whose own tests pass and whose rows are all
 # killed or waived. The rows of lbist_ctrl wait for a test of row 53, and those of lbist_occ
-# for its unit testbench, a known failure (see Known issues).
+# for a test of row 61 (see Known issues).
 LBIST_MUTANT_UNITS := lbist_access lbist_prpg lbist_compact
 
 .PHONY: all lint elab test coverage formal mutants synth synth-pnr synth-lbist pnr clean \

@@ -26,10 +26,9 @@ for build in "$@"; do
   for parameter in "${parameters[@]}"; do
     options+=(-G "${parameter}")
   done
-  if [ "${top}" = rl_top ]; then
-    latch_check="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
-  else
-    latch_check="select -assert-none ${latches} ${clock_gate_latch} %d"
+  latch_check="select -assert-none ${latches}"
+  if [ "${top}" = rl_lbist_top ]; then
+    latch_check="${latch_check} ${clock_gate_latch} %d"
   fi
   echo "elab: ${build}"
   if ! yosys -q -l "${log}" -p "read_slang -f ${list} --top ${top} ${options[*]}; hierarchy -check -top ${top}; proc; flatten; opt_clean; check -assert; ${latch_check}" >/dev/null; then
