@@ -52,6 +52,66 @@ A memory's row address is its word address shifted right by log2 of the column-m
 M, and its column address is the low log2(M) bits. Bit b at column address c sits in
 physical column b x M + c. The number of rows is depth / M.
 
+``DEFAULT_MEM_TABLE`` gives memory m the kind m mod 8 below and group m mod 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Depth
+     - Width
+     - Column-mux factor
+     - Collar
+     - Token weight
+   * - 0
+     - 4,096
+     - 32
+     - 4
+     - parallel
+     - 2
+   * - 1
+     - 1,024
+     - 72
+     - 4
+     - parallel
+     - 3
+   * - 2
+     - 16,384
+     - 39
+     - 8
+     - parallel
+     - 4
+   * - 3
+     - 256
+     - 144
+     - 2
+     - parallel
+     - 5
+   * - 4
+     - 2,048
+     - 64
+     - 8
+     - serial
+     - 1
+   * - 5
+     - 512
+     - 16
+     - 2
+     - serial
+     - 1
+   * - 6
+     - 64
+     - 21
+     - 1
+     - parallel
+     - 1
+   * - 7
+     - 128
+     - 8
+     - 16
+     - serial
+     - 1
+
 Ports
 -----
 
@@ -194,7 +254,8 @@ must be on ``sram_rdata`` in the following cycle. While a memory is not part of 
 group, its SRAM port follows its functional port combinationally and ``func_rdata``
 follows ``sram_rdata``. While it is under test, functional accesses are ignored and
 ``func_rdata`` is undefined. An enabled spare row replaces the whole row it names, and an
-enabled spare column replaces the physical column it names, in every row.
+enabled spare column replaces the physical column it names, in every row. A cell on both is
+served by the spare row.
 
 Clocks and resets
 -----------------
@@ -619,8 +680,10 @@ high. A command ends in the cycle in which it posts its completion record. From 
 cycle ``STATUS[5]`` and ``IRQ_STATUS[0]`` read 1, and with ``IRQ_ENABLE[0]`` set, ``irq``
 rises one cycle later still. A queued command leaves the queue in the cycle after the
 command before it has posted its record, or in the cycle after its own ``CMD`` write is
-performed when nothing is queued or running, and it starts in the following cycle. For an
-``ABORT`` write performed in cycle A, each command has this outcome:
+performed when nothing is queued or running, and it starts in the following cycle.
+``CLEAR_LOG`` and ``SOFT_RESET`` post their record in the cycle in which they leave the queue
+and act (clear the log, or reset) in the next cycle. For an ``ABORT`` write performed in
+cycle A, each command has this outcome:
 
 .. list-table::
    :header-rows: 1
@@ -819,7 +882,7 @@ One operation is issued per cycle per running group. A read or write costs one c
 double read two, and a pause ``PAUSE`` cycles. An element made of pause operations only
 runs once, not once per address. A pause among other operations is taken at every step.
 For a serial group, every step is repeated for every bit position from 0 to the largest
-width of its lanes minus 1, and a lane takes part only in positions below its own width.
+width of its enabled lanes minus 1, and a lane takes part only in positions below its own width.
 
 The model's cycle count of an element is its step count times the cycle cost of its
 operation list (times the bit-position count for a serial group). A group's test time is

@@ -82,16 +82,18 @@ Design
      - The failing bits that the comparators hand to the log are not readable in any
        register, so the conservation check of ``lane_conservation`` takes that side from the
        model.
-   * - Serial spare columns off the end bits are never flagged
+   * - Serial spare columns are flagged only on a failing exact read
      - On a serial memory only exact reads flag an active spare column (see Defective spares
        on serial memories in the specification), and exact reads name bit 0 or bit W-1. A
-       defective spare column on any other bit is therefore never flagged. The memory reads
-       repairable unconfirmed at every power-on with the bad spare applied and the other
-       spare column unused, so it is not repaired. The verdict says so, and no good spare is
-       lost. A later rule could move such a line to a free spare column without flagging it.
-       ``poweron_serial_bad_spare`` shows both sides: a bad spare column on an end bit is
-       flagged and replaced, one on an inner bit is not flagged and its memory reads
-       repairable unconfirmed at ``done``.
+       defective spare column on any other bit is therefore never flagged, and one on an end
+       bit is flagged only when its bad cell fails an exact read. In March C- and DiagRSMarch
+       every exact read of bit 0 expects 0, so a spare cell stuck at 0 on bit 0 fails none of
+       them (likewise bit W-1 stuck at 1 under March C-), and such a spare behaves as one on
+       an inner bit. The memory then reads repairable unconfirmed at every power-on with the
+       bad spare applied and the other spare column unused, so it is not repaired. The
+       verdict says so, and no good spare is lost. ``poweron_serial_bad_spare`` shows a bad
+       end-bit spare column whose cell fails an exact read flagged and replaced, and one on an
+       inner bit not flagged, with its memory repairable unconfirmed at ``done``.
    * - Flags already fused on good serial spares
      - Images written back by release 1.0 flagged a serial spare column on any failure on its
        line, so a part fused then can carry flags on good spare columns (the case of

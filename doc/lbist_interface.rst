@@ -725,7 +725,10 @@ the domains of DOMAIN_MASK with PULSES pulses each, in these steps:
    #. ``cut_scan_enable`` and the shift permit rise, and S cycles pass.
    #. L shift cycles take exactly L x D cycles. Shift j (j = 0 to L − 1) opens the shift gate
       of every OCC for one ``clk`` cycle, cycle (j + 1) x D − 1 of the phase, and advances the
-      PRPG. In phases 1 to F the MISR takes the masked chain outputs at every shift. Phase 0
+      PRPG. Shift j's ``cut_clk`` edge comes S + (j + 1) x D ``clk`` edges after the edge at
+      which ``cut_scan_enable`` rises, so the last shift's edge is the one at which
+      ``cut_scan_enable`` falls. In phases 1 to F the MISR takes the masked chain outputs at
+      every shift. Phase 0
       does not compact, because the chains hold unknown state.
    #. Unless f is F, ``cut_scan_enable`` and the shift permit fall, S cycles pass, and the
       capture runs over the enabled domains in index order (see Capture). CAPTURES then
