@@ -882,7 +882,8 @@ One operation is issued per cycle per running group. A read or write costs one c
 double read two, and a pause ``PAUSE`` cycles. An element made of pause operations only
 runs once, not once per address. A pause among other operations is taken at every step.
 For a serial group, every step is repeated for every bit position from 0 to the largest
-width of its enabled lanes minus 1, and a lane takes part only in positions below its own width.
+width of its enabled lanes minus 1, and a lane takes part only in positions below its own
+width.
 
 The model's cycle count of an element is its step count times the cycle cost of its
 operation list (times the bit-position count for a serial group). A group's test time is

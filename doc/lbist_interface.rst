@@ -728,8 +728,7 @@ the domains of DOMAIN_MASK with PULSES pulses each, in these steps:
       PRPG. Shift j's ``cut_clk`` edge comes S + (j + 1) x D ``clk`` edges after the edge at
       which ``cut_scan_enable`` rises, so the last shift's edge is the one at which
       ``cut_scan_enable`` falls. In phases 1 to F the MISR takes the masked chain outputs at
-      every shift. Phase 0
-      does not compact, because the chains hold unknown state.
+      every shift. Phase 0 does not compact, because the chains hold unknown state.
    #. Unless f is F, ``cut_scan_enable`` and the shift permit fall, S cycles pass, and the
       capture runs over the enabled domains in index order (see Capture). CAPTURES then
       counts one more.
