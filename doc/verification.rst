@@ -876,6 +876,20 @@ above zero (``HOLD_SLACK_MARGIN``), because the parasitics of global routing hav
 8 ps of hold slack at the fast corner after a repair to zero. Timing is checked at the slow
 (WC) and fast (BC) corners.
 
+The two clocks meet only in the TAP handshake. The request, acknowledge, ready and
+reset-notice levels each pass a two-flop synchronizer, and the SDC cuts the paths into its
+first flop. The payload is not synchronized. It is the address, data and write bit of an
+access, from TCK to the core, and its result and error on the way back. The register file
+takes the payload two core cycles after the request can first reach its synchronizer, and the
+TAP takes the result two TCK cycles after the acknowledge can. Each bus therefore has a
+maximum delay of one period of the clock that takes it (2,350 ps and 10,000 ps), counted
+without clock latency and with no hold check, in the path groups ``tap_request`` and
+``tap_result``. The SDC declares no asynchronous clock group, because OpenSTA drops every path
+between such groups, max-delay paths included. Any other path between the two clocks is timed
+as a synchronous path against the 50 ps between their closest edges and fails, which shows a
+crossing that the SDC misses. The timing script of ``make synth`` and ``make synth-pnr``
+prints the worst path of each payload group and stops if a netlist with TAP flops has none.
+
 Synthesis uses the slang front end and keeps the unit hierarchy, so that ABC maps one unit at
 a time and the statistics give cells and flops per unit. The slang front end gives every
 instance a module of its own. A collar drives whole signals of its own collar interface and
@@ -933,9 +947,10 @@ their connections become part ports), ``rl_ora``, ``rl_bira``, ``rl_access`` and
 parts at a time (``RL_PNR_PARTS``, ``RL_PNR_JOBS`` and ``NUM_CORES`` override the choice).
 Every part port carries the port delays of the SDC, and paths between parts are not timed.
 ``syn/pnr_summary.py`` then prints one line per part and a total: routed or not, router DRC
-count, worst setup and hold slack per corner and per clock, cell count and area. It fails on
-a missing report, a figure it cannot parse, an unrouted net, a DRC violation or a negative
-slack.
+count, worst setup and hold slack per corner and per clock, worst setup slack of each payload
+group, cell count and area. It fails on a missing report, a figure it cannot parse, an
+unrouted net, a DRC violation or a negative slack, and on an ``rl_access`` part without both
+payload groups at both corners.
 
 The last ``make pnr`` run was made in two goes from the same netlist, config and SDC. The
 first synthesized the wrapper, cut the five parts, passed both netlist checks and took the
@@ -944,7 +959,10 @@ and was stopped in their detailed routing. The second resumed those two parts at
 routing on three cores each, then laid out ``rl_access`` and ``rl_repair`` on four cores each
 and ``rl_bira`` on six, never more than two parts at a time, and ``syn/pnr_summary.py``
 passed all five. The detailed routing of the memory side took 41 minutes and peaked at
-7.6 GB, so keep ``RL_PNR_JOBS`` at two on a machine of 24 GB that runs other work.
+7.6 GB, so keep ``RL_PNR_JOBS`` at two on a machine of 24 GB that runs other work. That run
+had an asynchronous clock group in place of the payload bounds. The bounds have been timed by
+OpenSTA on the synthesized netlist of the layout build and on the cut ``rl_access`` and memory
+side parts, not yet in a layout.
 
 Netlist checks
 ~~~~~~~~~~~~~~

@@ -8,9 +8,47 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 set has_tck [expr {[llength [get_ports -quiet tck]] > 0}]
 if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports tck]
+}
 
-  # TCK and the core clock have no phase relation, and every crossing goes through the TAP handshake synchronizers.
-  set_clock_groups -asynchronous -group [get_clocks core_clock] -group [get_clocks tck]
+# TAP handshake crossings
+# TCK and the core clock have no phase relation. OpenSTA drops every path between clocks of
+# an asynchronous clock group, max-delay paths included, so the crossings are cut one by one
+# instead, and a crossing left out is timed as a synchronous path and fails.
+if {$has_tck} {
+  set core_clocks [get_clocks core_clock]
+  set tap_clocks [get_clocks tck]
+
+  # Cut the request, acknowledge, ready and reset-notice levels at their synchronizers
+  set core_synchronizers [get_cells -hierarchical -quiet {*u_tap.u_cdc.u_*_sync.stage*}]
+  set tap_synchronizers [get_cells -hierarchical -quiet {*u_tap.u_dr.u_*_sync.stage*}]
+  if {[llength $core_synchronizers]} {
+    set_false_path -from $tap_clocks -to $core_synchronizers
+  }
+  if {[llength $tap_synchronizers]} {
+    set_false_path -from $core_clocks -to $tap_synchronizers
+  }
+
+  # Bound the payload of the handshake
+  # The register file takes the address, data and write bit two core cycles after the edge
+  # at which the request can first reach the first synchronizer flop, and the TAP takes the
+  # result two TCK cycles after the acknowledge can. Each bus is bounded to one period of
+  # the clock that takes it (2,350 ps and 10,000 ps), half of that time, so that it settles
+  # before it is taken whatever the skew between the two clock trees. Hold is not checked,
+  # because a bus holds still while its request or acknowledge is high.
+  set request_payload [get_cells -hierarchical -quiet \
+    {*u_tap.u_dr.request_write* *u_tap.u_dr.request_addr* *u_tap.u_dr.request_wdata*}]
+  set result_payload [get_cells -hierarchical -quiet \
+    {*u_tap.u_cdc.result_data* *u_tap.u_cdc.result_error*}]
+  if {[llength $request_payload]} {
+    group_path -name tap_request -from $request_payload -to $core_clocks
+    set_max_delay $clk_period -ignore_clock_latency -from $request_payload -to $core_clocks
+    set_false_path -hold -from $request_payload -to $core_clocks
+  }
+  if {[llength $result_payload]} {
+    group_path -name tap_result -from $result_payload -to $tap_clocks
+    set_max_delay $tck_period -ignore_clock_latency -from $result_payload -to $tap_clocks
+    set_false_path -hold -from $result_payload -to $tap_clocks
+  }
 }
 
 # Port budgets

@@ -66,9 +66,38 @@ foreach corner $::env(CORNERS) {
     puts $report [format "clock %s corner %s setup %s hold %s" $name $corner {*}$figures]
   }
 }
+
+# Report the worst path of each handshake payload bound at each corner
+# Ask only for groups that exist, because OpenSTA warns of an unknown group and reports all paths.
+set payload_groups {}
+foreach group {tap_request tap_result} {
+  if {[lsearch -exact [sta::path_group_names] $group] >= 0} {
+    lappend payload_groups $group
+  }
+}
+foreach corner $::env(CORNERS) {
+  foreach group $payload_groups {
+    set paths [find_timing_paths -path_delay max -corner $corner -path_group $group \
+      -group_path_count 1]
+    if {[llength $paths]} {
+      set path [lindex $paths 0]
+      set arrival [get_property [lindex [get_property $path points] end] arrival]
+      set slack [get_property $path slack]
+      puts $report [format "group %s corner %s setup %.1f arrival %.1f required %.1f" $group \
+        $corner $slack $arrival [expr {$arrival + $slack}]]
+    } else {
+      puts $report "group $group corner $corner setup none"
+    }
+  }
+}
 close $report
 
 # Keep the worst paths in the log
 report_checks -path_delay max -group_path_count 5 -format summary
 report_checks -path_delay min -group_path_count 5 -format summary
+foreach corner $::env(CORNERS) {
+  foreach group $payload_groups {
+    report_checks -path_delay max -corner $corner -path_group $group
+  }
+}
 exit 0

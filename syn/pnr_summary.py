@@ -6,6 +6,10 @@ import sys
 from pathlib import Path
 
 
+# Max-delay groups of the TAP handshake payload in the SDC, by the part that holds the TAP
+PAYLOAD_GROUPS = {"access": ("tap_request", "tap_result")}
+
+
 class Missing(Exception):
     pass
 
@@ -65,6 +69,20 @@ def part_figures(name, work, corners):
         if corner not in result["clocks"].get("core_clock", {}):
             raise Missing(f"no core_clock slack of corner {corner} in 7_checks.rpt")
 
+    # Handshake payload bounds
+    result["groups"] = {}
+    for match in re.finditer(r"^group (\S+) corner (\S+) setup (\S+)", checks, re.M):
+        group, corner, setup = match.groups()
+        result["groups"].setdefault(group, {})[corner] = setup
+    for group in PAYLOAD_GROUPS.get(name, ()):
+        for corner in corners:
+            if result["groups"].get(group, {}).get(corner, "none") == "none":
+                raise Missing(f"no {group} path of corner {corner} in 7_checks.rpt")
+    for group, figures in result["groups"].items():
+        for corner, setup in figures.items():
+            if setup != "none" and float(setup) < 0:
+                result["failures"].append(f"negative {group} slack at {corner}")
+
     # Size
     match = figure(r"^cells (\d+) macros (\d+) area ([\d.]+)$", checks, "cell count in 7_checks.rpt")
     result["cells"], result["macros"] = int(match.group(1)), int(match.group(2))
@@ -98,6 +116,10 @@ def main():
         for clock, figures in result["clocks"].items():
             slacks += "; " + clock + " " + ", ".join(
                 f"{corner} setup {setup} hold {hold}" for corner, (setup, hold) in figures.items()
+            )
+        for group, figures in result["groups"].items():
+            slacks += "; " + group + " " + ", ".join(
+                f"{corner} setup {setup}" for corner, setup in figures.items()
             )
         verdict = "PASS" if not result["failures"] else "FAILED, " + ", ".join(result["failures"])
         print(

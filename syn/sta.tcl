@@ -33,6 +33,28 @@ puts "sta: worst paths"
 report_checks -path_delay max -group_path_count 10 -format summary
 puts ""
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1
+
+# Report the handshake payload bounds
+# A build with TAP flops must have both groups, or the SDC found no payload to bound.
+set tap_clocks [get_clocks -quiet tck]
+if {[llength $tap_clocks] && [llength [all_registers -clock $tap_clocks]]} {
+  foreach group {tap_request tap_result} {
+    set paths {}
+    if {[lsearch -exact [sta::path_group_names] $group] >= 0} {
+      set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+    }
+    if {[llength $paths] == 0} {
+      puts "sta: ERROR no $group path, the SDC found no handshake payload"
+      exit 1
+    }
+    set path [lindex $paths 0]
+    set arrival [get_property [lindex [get_property $path points] end] arrival]
+    set slack [get_property $path slack]
+    report_checks -path_delay max -path_group $group -fields {fanout} -digits 1
+    puts [format "sta: group %s worst setup slack %.1f ps (arrival %.1f ps, required %.1f ps)" \
+      $group $slack $arrival [expr {$arrival + $slack}]]
+  }
+}
 set worst [sta::worst_slack -max]
 puts "sta: worst setup slack [format %.1f $worst] ps"
 report_tns -digits 1
