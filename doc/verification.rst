@@ -1124,6 +1124,11 @@ The logic BIST subsystem has its own targets, which ``make lint``, ``make elab``
 ``make test`` and ``make mutants`` run beside those of the memory BIST: ``lint-lbist``,
 ``elab-lbist``, ``test-lbist`` and ``mutants-lbist``. Coverage and proofs of the subsystem
 are not run yet. ``make synth-lbist`` synthesizes its default build and runs outside CI.
+Its SDC (``syn/lbist_constraint.sdc``) bounds the TDR payload as the memory BIST SDC bounds
+the TAP payload (path groups ``tdr_request`` and ``tdr_result``). The chain ports,
+``cut_scan_enable`` and ``test_mode`` carry port delays on ``scan_clk`` beside those on
+``clk``, so that the compression and bypass paths are timed. Its timing script prints the
+worst of these paths and fails on a negative setup slack.
 
 Lint and elaboration read three builds, each with top ``rl_lbist_top`` and the checkers of
 ``rtl/rl_lbist_checkers.f``. Verilator runs with ``-Wall`` and the waivers of

@@ -71,12 +71,16 @@ fi
 # Time the netlist at the slow corner
 echo "synth: OpenSTA at the slow corner"
 libs=$("${flow[@]}" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+timing_failed=0
 if ! RL_LIBS="${libs}" RL_NETLIST="${netlist}" RL_TOP="${top}" \
   RL_SDC="${sdc}" \
   sta -no_init -no_splash -exit "${sta_script}" >"${build_dir}/sta.log" 2>&1; then
-  tail -20 "${build_dir}/sta.log"
-  echo "synth: FAILED, timing did not run"
-  exit 1
+  if ! grep -q "^sta: FAILED" "${build_dir}/sta.log"; then
+    tail -20 "${build_dir}/sta.log"
+    echo "synth: FAILED, timing did not run"
+    exit 1
+  fi
+  timing_failed=1
 fi
 if ! grep -q "^sta: worst setup slack" "${build_dir}/sta.log"; then
   tail -20 "${build_dir}/sta.log"
@@ -88,5 +92,9 @@ fi
 grep "^sta: cells\|^sta: flops" "${build_dir}/sta.log"
 echo "synth: worst paths (report in ${build_dir}/sta.log)"
 sed -n '/^sta: worst paths/,/^$/p' "${build_dir}/sta.log" | sed '1d;/^$/d'
-grep "^sta: worst setup slack\|^tns" "${build_dir}/sta.log"
+grep "^sta: clock\|^sta: tester\|^sta: group\|^sta: worst setup slack\|^tns" "${build_dir}/sta.log"
+if [ "${timing_failed}" -ne 0 ]; then
+  echo "synth: FAILED, negative setup slack"
+  exit 1
+fi
 echo "synth: done"
