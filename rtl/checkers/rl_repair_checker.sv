@@ -104,7 +104,9 @@ module rl_repair_checker
   assert property (fuse_req && !fuse_ack |=> !fuse_req || $stable(fuse_addr));
   fuse_request_held :
   assert property (fuse_req && !fuse_ack && !abort && (wait_cycles < WAIT_W'(ACK_LIMIT - 1))
-                   |=> fuse_req);
+                   |=> fuse_req || abort);
+  request_held_on_abort :
+  assert property (abort |-> !fuse_req);
   fuse_wait_bounded :
   assert property (fuse_req |-> wait_cycles < WAIT_W'(ACK_LIMIT));
   fuse_request_closed :
@@ -115,6 +117,8 @@ module rl_repair_checker
   assert property (update |-> shift_count == COUNT_W'(CHAIN_LENGTH));
   chain_length_out :
   assert property (chain_done |-> shift_count == COUNT_W'(CHAIN_LENGTH));
+  update_held_on_abort :
+  assert property (abort |-> !update);
   capture_after_update :
   assert property (update |=> capture);
   chain_controls_exclusive :

@@ -42,6 +42,7 @@ module rl_repair
   spare_flags_t [NUM_MEM-1:0] defective;
   logic [NUM_MEM-1:0] fuse_named;
   logic fuse_valid;
+  logic fuse_commit;
 
   // Unit handshakes
   logic abort;
@@ -153,7 +154,7 @@ module rl_repair
         defective[mem] <= '0;
       end else begin
         defective[mem] <= defective[mem] | bira.defective[mem] |
-            ((fuse_valid && fuse_named[mem]) ? fuse_flags[mem] : '0);
+            ((fuse_commit && fuse_named[mem]) ? fuse_flags[mem] : '0);
       end
     end
   end
@@ -221,20 +222,21 @@ module rl_repair
       .NUM_MEM  (NUM_MEM),
       .MEM_TABLE(MEM_TABLE)
   ) u_fuse (
-      .clk        (clk),
-      .rst_n      (unit_rst_n),
-      .start      (fuse_start),
-      .abort      (abort),
-      .fuse_req   (fuse_req),
-      .fuse_addr  (fuse_addr),
-      .fuse_ack   (fuse_ack),
-      .fuse_rdata (fuse_rdata),
-      .done       (fuse_done),
-      .status     (fuse_status),
-      .image_valid(fuse_valid),
-      .fuse_word  (fuse_word),
-      .fuse_flags (fuse_flags),
-      .fuse_named (fuse_named)
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .start       (fuse_start),
+      .abort       (abort),
+      .fuse_req    (fuse_req),
+      .fuse_addr   (fuse_addr),
+      .fuse_ack    (fuse_ack),
+      .fuse_rdata  (fuse_rdata),
+      .done        (fuse_done),
+      .status      (fuse_status),
+      .image_valid (fuse_valid),
+      .image_commit(fuse_commit),
+      .fuse_word   (fuse_word),
+      .fuse_flags  (fuse_flags),
+      .fuse_named  (fuse_named)
   );
 
   // Shift the new words in, then the applied words back in while checking them

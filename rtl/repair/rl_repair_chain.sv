@@ -121,7 +121,8 @@ module rl_repair_chain
 
   assign verify = (state == CHAIN_RELOAD) || (state == CHAIN_SHIFT_OUT);
   assign shift = shifting;
-  assign update = (state == CHAIN_UPDATE);
+  // The abort arrives a cycle after it is performed, so it also holds back the update it meets
+  assign update = (state == CHAIN_UPDATE) && !abort;
   assign capture = (state == CHAIN_CAPTURE);
   assign chain_in = word_shift[0];
   assign busy = (state != CHAIN_IDLE);

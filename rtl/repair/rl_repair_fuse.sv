@@ -17,6 +17,7 @@ module rl_repair_fuse
     output logic                           done,
     output status_e                        status,
     output logic                           image_valid,
+    output logic                           image_commit,
     output repair_t      [    NUM_MEM-1:0] fuse_word,
     output spare_flags_t [    NUM_MEM-1:0] fuse_flags,
     output logic         [    NUM_MEM-1:0] fuse_named
@@ -256,8 +257,12 @@ module rl_repair_fuse
     end
   end
 
-  // Never request while in reset
-  assign fuse_req  = (state == FUSE_REQUEST) && rst_n;
+  // Accept a good image at its check
+  assign image_commit = (state == FUSE_CHECK) && !abort && (word_index != '0) &&
+      (word_index == crc_index) && (word == (crc ^ CRC_FINAL_XOR)) && !range_error;
+
+  // Never request while in reset, nor in the cycle an abort arrives
+  assign fuse_req = (state == FUSE_REQUEST) && rst_n && !abort;
   assign fuse_addr = word_index;
 
 endmodule
