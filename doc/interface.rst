@@ -282,10 +282,10 @@ controller, its instruction register and the shift stage of the REGACC register.
      - ``SOFT_RESET`` command
      - Clears run state, the fail log and its counters, pass/fail flags, the tested flags,
        verdicts and the loaded fuse image. The two log holding registers keep their
-       content. Keeps the register file (lanes, microcode, options), the
-       completion-status FIFO, the error register, the repairs active in the collars and
-       the defective-spare flags.
-       The command completes with ``OK``.
+       content. Keeps the register file (lanes, microcode, options, ``CTRL``,
+       ``IRQ_ENABLE`` and ``IRQ_STATUS``), the completion-status FIFO, the error register,
+       the repairs active in the collars and the defective-spare flags. The command
+       completes with ``OK``.
    * - TAP reset
      - Test-Logic-Reset state, or ``trst_n`` low
      - Resets the TAP controller, its instruction register (to IDCODE) and its shift
@@ -323,7 +323,9 @@ A read of an unmapped offset returns 0. A write to a locked register completes w
 ``pslverr``, records ``LOCKED`` in the error register and changes nothing else. An
 unprivileged write to a locked register is reported as ``BAD_ADDRESS``. The "Lock" column
 marks the registers locked from the acceptance of a command until the last queued or
-running command has ended (the autostart sequence included).
+running command has ended (the autostart sequence included). A write performed in the cycle
+in which the last command posts its record is still locked, and one performed in the next
+cycle is not.
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +381,8 @@ running command has ended (the autostart sequence included).
      -
      - 0
      - Head of the completion-status FIFO: [7:0] sequence number, [11:8] opcode,
-       [13:12] source (0 APB, 1 TAP, 2 power-on sequence), [15] valid, [23:16] status code
+       [13:12] source (0 APB, 1 TAP, 2 power-on sequence), [15] valid, [23:16] status code.
+       It reads 0 while the FIFO is empty
    * - 0x01C
      - ``CSTAT_POP``
      - WO
@@ -712,8 +715,9 @@ accepted after the abort is not flushed, even when the stopped command has not p
 and it runs once that command has ended.
 
 A stop can come after a command has done all its work, for example while the analysis of a
-run finishes after its last group has ended. The command then posts ``ABORTED`` with the
-results of a completed command. Otherwise a stopped command leaves these results:
+run finishes after its last group has ended, or after a fuse load has checked its last word.
+The command then posts ``ABORTED`` with the results of a completed command. Otherwise a
+stopped command leaves these results:
 
 * ``RUN``: every read that reached an SRAM is compared and logged as in a complete run, and
   the verdicts follow the rule in Verdicts after a stop.
@@ -1416,8 +1420,14 @@ The eFuse array must give ``fuse_ack`` as a one-cycle pulse while ``fuse_req`` i
 ``fuse_req`` is low for one cycle after each acknowledge, and an acknowledge that is still
 high when the next request starts is taken for that request. A load stopped by an abort or
 by a missing acknowledge withdraws ``fuse_req`` without an acknowledge, and the eFuse array
-must then drop that request. A load that an abort stops discards its image, so
-``FUSE_STATUS[0]`` reads 0 afterwards, also when an earlier load had succeeded.
+must then drop that request.
+
+A load checks its last word (the CRC word, when the header is good) two cycles before it
+posts its record. A load that an abort stops before that check discards its image, so
+``FUSE_STATUS[0]`` reads 0 afterwards, also when an earlier load had succeeded. A load
+stopped after the check keeps its image and posts ``ABORTED``. For a load that would post its
+record in cycle P, an abort performed in cycle P - 2 or P - 1 therefore leaves
+``FUSE_STATUS[0]`` at 1 for a good image, and one performed earlier leaves it at 0.
 
 The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0] row 0,
 [14] row 0 enable, [28:15] row 1, [29] row 1 enable, [41:30] column 0, [42] column 0 enable,
@@ -1427,9 +1437,10 @@ The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0
 not name). With merge set it applies, for every memory whose analysis finished in the last
 run that included it (and since the last reset or soft reset), the analysis allocation
 (which includes the good spares that were active), and for every other memory its active
-spares together with its fuse-image spares. Where a memory's active and fuse spares
-together need more spares of a kind than it has, the active spares are kept and the fuse
-spares fill what is left.
+spares together with its fuse-image spares. There the active spares that are not flagged
+keep their lines, and each fuse line that no spare already carries takes the lowest-numbered
+spare of its kind that is neither in use nor flagged (the line of fuse spare 0 first). A
+fuse line that finds no such spare is dropped.
 
 No apply enables a flagged spare. The word of each memory is settled against its flags as
 they stand when the apply starts. Every spare that is not flagged keeps its line. A line
@@ -1438,7 +1449,8 @@ an allocation made before the flag was set) is moved to the lowest-numbered spar
 same kind that the word leaves unused and that is not flagged, unless a spare of that kind
 already carries the line. When no such spare is left, the line is dropped, and the next
 run finds its failures. In a merge of active and fuse spares, the lines of flagged active
-spares are placed before the fuse lines. Without flags every word is applied unchanged.
+spares are placed before the fuse lines. Without flags, every word except a merge of active
+and fuse spares is applied unchanged.
 
 The words are shifted through the chain of all collars, activated together, then shifted
 out again while being shifted back in and compared. An apply posts its record at most

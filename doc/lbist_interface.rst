@@ -496,8 +496,10 @@ BAD_ACCESS, and so is a write to a read-only register or a write whose ``pstrb``
      - sticky: in this tester session a capture handshake timed out
    * - OCC_READY
      - every OCC reports functional mode and idle. A live level, so it reads 1 in the first
-       cycle after a reset. After a TIMEOUT it can fall for a while, when a slow OCC takes a
-       test-mode level that was raised only briefly; software waits for it to rise again
+       cycle after a reset. After a TIMEOUT, and after an ABORT in the Test mode step of a
+       run, it can read 1 and then fall for a while, when a slow OCC takes a test-mode level
+       that was raised only briefly. A START_LBIST written at once can then be rejected with
+       OCC_NOT_READY, and software waits for OCC_READY to rise again and repeats the command
    * - OCC_TEST
      - every OCC reports test mode with its functional gate closed
    * - CAPTURES
