@@ -540,8 +540,8 @@ cycle is not.
      -
      - 0
      - [7:0] words in the last merged image (3 per entry plus 2). It reads 0 after a core
-       or soft reset until an apply that is not aborted ends. It is cleared when an apply
-       activates its words, so an apply aborted after that point leaves it at 0
+       or soft reset, and from the activation of an apply until that apply's image is
+       complete, so an apply aborted in between leaves it at 0 (see eFuse image and repair)
    * - 0x0DC
      - ``SPARE_DEFECT``
      - RO
@@ -715,16 +715,16 @@ accepted after the abort is not flushed, even when the stopped command has not p
 and it runs once that command has ended.
 
 A stop can come after a command has done all its work, for example while the analysis of a
-run finishes after its last group has ended, or after a fuse load has checked its last word.
-The command then posts ``ABORTED`` with the results of a completed command. Otherwise a
-stopped command leaves these results:
+run finishes after its last group has ended, after a fuse load has checked its last word, or
+after an apply has completed its merged image. The command then posts ``ABORTED`` with the
+results of a completed command. Otherwise a stopped command leaves these results:
 
 * ``RUN``: every read that reached an SRAM is compared and logged as in a complete run, and
   the verdicts follow the rule in Verdicts after a stop.
 * ``FUSE_LOAD``: the image is discarded (see eFuse image and repair).
-* ``REPAIR_APPLY``: the repairs active before the apply, or the new words without the
-  read-back check, depending on whether the stop comes before or after their activation
-  (see eFuse image and repair).
+* ``REPAIR_APPLY``: the repairs active before the apply when the abort is performed before
+  the activation cycle, otherwise the new words with no read-back result (see eFuse image
+  and repair).
 
 A run whose cycle count since it started reaches ``WATCHDOG`` is stopped in the same way
 as an abort and posts ``TIMEOUT``, unless it posts its own record in that cycle. Unlike an
@@ -1420,14 +1420,16 @@ The eFuse array must give ``fuse_ack`` as a one-cycle pulse while ``fuse_req`` i
 ``fuse_req`` is low for one cycle after each acknowledge, and an acknowledge that is still
 high when the next request starts is taken for that request. A load stopped by an abort or
 by a missing acknowledge withdraws ``fuse_req`` without an acknowledge, and the eFuse array
-must then drop that request.
+must then drop that request. After an abort, ``fuse_req`` is low from the cycle after the
+one in which the abort is performed.
 
 A load checks its last word (the CRC word, when the header is good) two cycles before it
-posts its record. A load that an abort stops before that check discards its image, so
-``FUSE_STATUS[0]`` reads 0 afterwards, also when an earlier load had succeeded. A load
-stopped after the check keeps its image and posts ``ABORTED``. For a load that would post its
-record in cycle P, an abort performed in cycle P - 2 or P - 1 therefore leaves
-``FUSE_STATUS[0]`` at 1 for a good image, and one performed earlier leaves it at 0.
+posts its record, and a good image and its defective flags are taken at the end of that
+cycle. A load that an abort stops before that check discards its image and adds no flags,
+so ``FUSE_STATUS[0]`` reads 0 afterwards, also when an earlier load had succeeded. A load
+stopped after the check keeps its image and its flags and posts ``ABORTED``. For a load that
+would post its record in cycle P, an abort performed in cycle P - 2 or P - 1 therefore
+leaves ``FUSE_STATUS[0]`` at 1 for a good image, and one performed earlier leaves it at 0.
 
 The repair word of a memory (shown in ``REPAIR_LO`` and ``REPAIR_HI``) is: [13:0] row 0,
 [14] row 0 enable, [28:15] row 1, [29] row 1 enable, [41:30] column 0, [42] column 0 enable,
@@ -1457,11 +1459,32 @@ out again while being shifted back in and compared. An apply posts its record at
 2 x NUM_MEM x 56 + NUM_MEM + 10 cycles after it starts. A difference ends the command with
 ``VERIFY_FAIL``.
 
-The active repairs change in the one cycle in which the new words are activated.
-``REPAIR_LO``, ``REPAIR_HI`` and the spare outputs show the old words until then, and
-functional accesses are not stopped by an apply. An abort before the activation leaves the
-active repairs as they were. An abort after it leaves the new words active without the
-read-back check.
+The active repairs change in one cycle. For an apply that starts in cycle S, the new words
+are activated at the end of the activation cycle U = S + 56 x NUM_MEM + 2. The spare outputs
+show them from cycle U + 1, and a read of ``REPAIR_LO`` or ``REPAIR_HI`` returns them when it
+is performed in cycle U + 2 or later. Until then the old words are shown. Functional accesses
+are not stopped by an apply. ``IMAGE_LEN`` reads 0 from cycle U + 1 until the new merged
+image is complete, at the end of cycle P - 2 for an apply that posts its record in cycle P.
+``IMAGE_DATA`` follows ``IMAGE_LEN`` one cycle later.
+
+An aborted apply posts ``ABORTED``, also when its read-back found a difference. With P the
+cycle in which it would post its record without the abort, it leaves these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort performed in cycle
+     - Active repairs
+     - Merged image
+   * - S to U - 1
+     - The old words
+     - The old image
+   * - U to P - 3
+     - The new words
+     - None, ``IMAGE_LEN`` reads 0
+   * - P - 2 or P - 1
+     - The new words
+     - The new image
 
 After the apply, the merged image can be read through ``IMAGE_INDEX`` and ``IMAGE_DATA``.
 It is a version 2 image with a fresh CRC and one entry, in memory order, for every memory
@@ -1795,11 +1818,14 @@ exercises the case, where there is one.
      - Commands
      - ``watchdog_timeout``, ``meet_watchdog_end``
    * - ``ABORT`` during ``FUSE_LOAD``
-     - ``ABORTED``, ``fuse_req`` withdrawn, image discarded
+     - ``ABORTED``, ``fuse_req`` withdrawn. The image is discarded unless the abort is
+       performed in one of the two cycles before the record
      - eFuse image and repair
      - ``repair_abort``
    * - ``ABORT`` during ``REPAIR_APPLY``
-     - ``ABORTED``. Before activation nothing changes, after it the new words stay active
+     - ``ABORTED``. Before the activation cycle nothing changes. From it on the new words
+       stay active, and ``IMAGE_LEN`` reads 0 unless the abort is performed in one of the
+       two cycles before the record
      - eFuse image and repair
      - ``repair_abort``, ``meet_abort_chain``
    * - ``ABORT`` during the power-on sequence, a confirmation step included
@@ -1817,7 +1843,8 @@ exercises the case, where there is one.
      - Commands, Fail records
      - ``meet_abort_hold``
    * - ``IMAGE_LEN``, ``IMAGE_DATA`` or ``REPAIR_LO`` read during an apply
-     - Old values until activation, then the new words and an image of 0 until complete
+     - Old values up to the activation cycle, then the new words and an image of 0 until
+       the image is complete (``REPAIR_LO`` and ``IMAGE_DATA`` one cycle later)
      - Register map, eFuse image and repair
      -
    * - Functional access while the memory's group runs
