@@ -246,6 +246,13 @@ sweep.
    * - ``ABORT`` at every point of a ``REPAIR_APPLY`` chain shift, commands queued behind
      - Old or new repairs in every collar together
      - ``meet_abort_chain``
+   * - ``ABORT`` swept one cycle at a time across the activation of a ``REPAIR_APPLY`` (merge
+       clear and set) and across the record of a ``REPAIR_APPLY`` and of a ``FUSE_LOAD``
+     - Status, spare outputs, ``REPAIR_LO`` and ``REPAIR_HI``, the merged image,
+       ``FUSE_STATUS`` and a later fuse-only apply as the abort cycle rule gives them, and
+       ``fuse_req`` low from the abort's ``pready``. The ``default`` row sweeps the
+       activation only
+     - ``abort_apply_sweep``
    * - ``ABORT`` swept across the end of a run, a command queued behind
      - At every point the exact status of the ABORT cycle rule, and records, FAIL, TESTED and
        verdicts equal to the model for the reads each memory made; the load behind posts

@@ -847,6 +847,600 @@ task automatic test_fuse_crc_merge();
   crc_merge_pass(BAD_IMAGE_HEADER);
 endtask
 
+// ABORT against the activation and the record of REPAIR_APPLY and FUSE_LOAD. Cycles of a
+// point count from the cycle in which the pready of its CMD write is high.
+
+// Word sets of the sweep: first image applied, second applied alone, second merged with the
+// first, and an apply without an image
+localparam int SWEEP_FIRST = 0;
+localparam int SWEEP_SECOND = 1;
+localparam int SWEEP_MERGED = 2;
+localparam int SWEEP_EMPTY = 3;
+
+logic [31:0] sweep_first_image[$];
+logic [31:0] sweep_second_image[$];
+repair_t sweep_words[4][NUM_MEM];
+
+// Cycles from the setup phase of the ABORT write to the cycle in which it is performed
+int sweep_abort_delay = 0;
+
+// Results of the last timed command
+longint unsigned sweep_start = 0;
+int sweep_status = 0;
+int sweep_post = 0;
+int sweep_activation = 0;
+int sweep_pin_changes = 0;
+int sweep_abort_ready = 0;
+
+// Watch pready, the spare pins, fuse_req and irq while the sweep runs
+bit sweep_watch = 1'b0;
+longint unsigned sweep_ready_cycle = 0;
+longint unsigned sweep_fuse_cycle = 0;
+longint unsigned sweep_change_cycle = 0;
+int unsigned sweep_changes = 0;
+longint unsigned sweep_irq_cycle = 0;
+int unsigned sweep_irq_rises = 0;
+bit sweep_irq_last = 1'b0;
+bit sweep_changed;
+repair_t sweep_pins_now[NUM_MEM];
+repair_t sweep_pins_last[NUM_MEM];
+
+// Spare pins of one memory, with the lines of disabled spares as 0
+function automatic repair_t sweep_pins(input int memory);
+  repair_t word;
+  word = '0;
+  word.row0_en = sram_spare_row_en[memory][0];
+  word.row1_en = sram_spare_row_en[memory][1];
+  word.col0_en = sram_spare_col_en[memory][0];
+  word.col1_en = sram_spare_col_en[memory][1];
+  if (word.row0_en) word.row0 = sram_spare_row[memory][0];
+  if (word.row1_en) word.row1 = sram_spare_row[memory][1];
+  if (word.col0_en) word.col0 = sram_spare_col[memory][0];
+  if (word.col1_en) word.col1 = sram_spare_col[memory][1];
+  return word;
+endfunction
+
+always @(posedge clk) begin
+  if (sweep_watch) begin
+    sweep_changed = 1'b0;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      sweep_pins_now[m] = sweep_pins(m);
+      if (sweep_pins_now[m] != sweep_pins_last[m]) sweep_changed = 1'b1;
+      sweep_pins_last[m] <= sweep_pins_now[m];
+    end
+    if (sweep_changed) begin
+      sweep_change_cycle <= cycle;
+      sweep_changes <= sweep_changes + 1;
+    end
+    if (psel && penable && pready) sweep_ready_cycle <= cycle;
+    if (fuse_req) sweep_fuse_cycle <= cycle;
+    if (irq && !sweep_irq_last) begin
+      sweep_irq_cycle <= cycle;
+      sweep_irq_rises <= sweep_irq_rises + 1;
+    end
+    sweep_irq_last <= irq;
+  end
+end
+
+function automatic logic [31:0] sweep_apply_word(input bit merge);
+  return command_word(CMD_REPAIR_APPLY) | (32'(merge) << CMD_APPLY_MERGE_BIT);
+endfunction
+
+// Write with its setup phase in cycle setup, and give the cycle in which its pready is high
+task automatic sweep_write_at(input longint unsigned setup, input logic [APB_ADDR_W-1:0] address,
+                              input logic [31:0] data, output longint unsigned ready);
+  @(negedge clk);
+  check(cycle < setup, $sformatf(
+        "write of 0x%03h due in cycle %0d, called in cycle %0d", address, setup, cycle));
+  while (cycle + 1 < setup) @(negedge clk);
+  @(posedge clk);
+  reg_write(address, data);
+  @(negedge clk);
+  ready = sweep_ready_cycle;
+endtask
+
+// Draw both images and let the model give the words of each apply
+task automatic sweep_draw_images();
+  image_entry_t first[$];
+  image_entry_t second[$];
+  repair_t word;
+  int rows[$];
+  int columns[$];
+  int status;
+  int both;
+  int moved;
+  int only_second;
+  int only_first;
+  both = 0;
+  moved = NUM_MEM / 3;
+  only_second = NUM_MEM / 2;
+  only_first = NUM_MEM - 1;
+
+  // Name one memory in both images with other lines in the second
+  word = '0;
+  word.row0_en = 1'b1;
+  word.row0 = ADDR_W'(crc_merge_draw(crc_merge_rows(both), rows));
+  word.col0_en = 1'b1;
+  word.col0 = PHYS_COL_W'(crc_merge_draw(crc_merge_columns(both), columns));
+  first.push_back('{both, word, 4'h0});
+  word.row0 = ADDR_W'(crc_merge_draw(crc_merge_rows(both), rows));
+  word.col0 = PHYS_COL_W'(crc_merge_draw(crc_merge_columns(both), columns));
+  second.push_back('{both, word, 4'h0});
+
+  // Put one row on spare row 1 first and another on spare row 0 next
+  rows.delete();
+  word = '0;
+  word.row1_en = 1'b1;
+  word.row1 = ADDR_W'(crc_merge_draw(crc_merge_rows(moved), rows));
+  first.push_back('{moved, word, 4'h0});
+  word = '0;
+  word.row0_en = 1'b1;
+  word.row0 = ADDR_W'(crc_merge_draw(crc_merge_rows(moved), rows));
+  second.push_back('{moved, word, 4'h0});
+
+  // Name one memory in the second image only
+  word = '0;
+  word.row0_en = 1'b1;
+  word.row0 = ADDR_W'($urandom_range(crc_merge_rows(only_second) - 1));
+  word.col0_en = 1'b1;
+  word.col0 = PHYS_COL_W'($urandom_range(crc_merge_columns(only_second) - 1));
+  second.push_back('{only_second, word, 4'h0});
+
+  // Name one memory in the first image only, with three spares
+  rows.delete();
+  word = '0;
+  word.row0_en = 1'b1;
+  word.row0 = ADDR_W'(crc_merge_draw(crc_merge_rows(only_first), rows));
+  word.row1_en = 1'b1;
+  word.row1 = ADDR_W'(crc_merge_draw(crc_merge_rows(only_first), rows));
+  word.col1_en = 1'b1;
+  word.col1 = PHYS_COL_W'($urandom_range(crc_merge_columns(only_first) - 1));
+  first.push_back('{only_first, word, 4'h0});
+  fuse_image(FUSE_VERSION, first, sweep_first_image);
+  fuse_image(FUSE_VERSION, second, sweep_second_image);
+  note($sformatf(
+       "abort_apply_sweep: memories %0d and %0d in both images, %0d in the first, %0d the second",
+       both,
+       moved,
+       only_first,
+       only_second
+       ));
+
+  // Take the words of each apply from the model
+  model_setup();
+  status = model_ref.load_fuse(sweep_first_image);
+  check(status == tb_model_pkg::STATUS_OK, "the model rejects the first image");
+  status = model_ref.apply_repairs(1'b0);
+  for (int m = 0; m < NUM_MEM; m++) begin
+    sweep_words[SWEEP_FIRST][m] = repair_t'(tb_model_pkg::spare_word_pack(model_ref.active[m]));
+  end
+  status = model_ref.load_fuse(sweep_second_image);
+  check(status == tb_model_pkg::STATUS_OK, "the model rejects the second image");
+  status = model_ref.apply_repairs(1'b1);
+  for (int m = 0; m < NUM_MEM; m++) begin
+    sweep_words[SWEEP_MERGED][m] = repair_t'(tb_model_pkg::spare_word_pack(model_ref.active[m]));
+  end
+  model_setup();
+  status = model_ref.load_fuse(sweep_second_image);
+  status = model_ref.apply_repairs(1'b0);
+  for (int m = 0; m < NUM_MEM; m++) begin
+    sweep_words[SWEEP_SECOND][m] = repair_t'(tb_model_pkg::spare_word_pack(model_ref.active[m]));
+  end
+  model_setup();
+  status = model_ref.apply_repairs(1'b0);
+  check(status == tb_model_pkg::STATUS_NO_FUSE_IMAGE, $sformatf(
+        "the model gives %s for an apply without an image", status_name(status)));
+  for (int m = 0; m < NUM_MEM; m++) begin
+    sweep_words[SWEEP_EMPTY][m] = repair_t'(tb_model_pkg::spare_word_pack(model_ref.active[m]));
+  end
+endtask
+
+// One command and its record, the image written into the fuse model first when given
+task automatic sweep_step(input logic [31:0] word, input logic [31:0] image[$], input int number,
+                          input logic [7:0] status, input string what);
+  completion_t entry;
+  if (image.size() != 0) fuse_write_image(image);
+  submit_ok(word);
+  wait_completion(40000, entry);
+  check(
+      entry.valid && entry.number == number && entry.opcode == int'(word[3:0]) &&
+            entry.status == status,
+      $sformatf(
+      "%s: record seq %0d opcode %0d %s, expected seq %0d opcode %0d %s",
+      what,
+      entry.number,
+      entry.opcode,
+      status_name(
+          entry.status
+      ),
+      number,
+      word[3:0],
+      status_name(
+          status
+      )
+      ));
+endtask
+
+// State left by the last command: the word set active in the collars, the word set whose
+// merged image is readable (-1 for none), the word set of the loaded fuse image, the next
+// sequence number, and whether the last point ended without an error
+int sweep_active = SWEEP_EMPTY;
+int sweep_image = -1;
+int sweep_loaded = -1;
+int sweep_number = 0;
+bit sweep_known = 1'b0;
+
+// Core reset with the completion interrupt enabled
+task automatic sweep_reset();
+  core_reset(4);
+  @(posedge clk);
+  wait_core_ready();
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+  sweep_active = SWEEP_EMPTY;
+  sweep_image  = -1;
+  sweep_loaded = -1;
+  sweep_number = 0;
+endtask
+
+// Load the image of the first or second word set
+task automatic sweep_load_image(input int set, input string what);
+  if (set == SWEEP_FIRST) begin
+    sweep_step(command_word(CMD_FUSE_LOAD), sweep_first_image, sweep_number, ST_OK, {
+               what, ", first load"});
+  end else begin
+    sweep_step(command_word(CMD_FUSE_LOAD), sweep_second_image, sweep_number, ST_OK, {
+               what, ", second load"});
+  end
+  sweep_number++;
+  sweep_loaded = set;
+  reg_write(REG_IRQ_STATUS, 32'h1);
+endtask
+
+// Core reset, then the first image loaded and applied, and the second loaded when second is set
+task automatic sweep_prepare(input bit second, input string what);
+  logic [31:0] none[$];
+  sweep_reset();
+  sweep_load_image(SWEEP_FIRST, what);
+  sweep_step(sweep_apply_word(1'b0), none, sweep_number, ST_OK, {what, ", first apply"});
+  sweep_number++;
+  sweep_active = SWEEP_FIRST;
+  sweep_image  = SWEEP_FIRST;
+  if (second) sweep_load_image(SWEEP_SECOND, what);
+  reg_write(REG_IRQ_STATUS, 32'h1);
+  wait_cycles(4);
+endtask
+
+// Write a command, perform an ABORT offset cycles after its pready when abort is set, and take
+// its record. The post cycle is taken from the irq rise, two cycles after the record.
+task automatic sweep_timed(input logic [31:0] word, input int number, input bit abort,
+                           input int offset, input string what);
+  completion_t entry;
+  longint unsigned ready;
+  int unsigned changes;
+  int unsigned rises;
+  changes = sweep_changes;
+  rises   = sweep_irq_rises;
+  submit_ok(word);
+  @(negedge clk);
+  sweep_start = sweep_ready_cycle;
+  sweep_abort_ready = -1;
+  if (abort) begin
+    sweep_write_at(sweep_start + longint'(offset - sweep_abort_delay), REG_ABORT, 32'h1, ready);
+    sweep_abort_ready = int'(ready - sweep_start);
+    check(sweep_abort_ready == offset + 1, $sformatf(
+          "%s: ABORT performed in cycle %0d", what, sweep_abort_ready - 1));
+  end
+  wait_completion(40000, entry);
+  wait_cycles(4);
+  sweep_status = int'(entry.status);
+  check(entry.valid && entry.number == number && entry.opcode == int'(word[3:0]), $sformatf(
+        "%s: record seq %0d opcode %0d, expected seq %0d opcode %0d",
+        what,
+        entry.number,
+        entry.opcode,
+        number,
+        word[3:0]
+        ));
+  check(sweep_irq_rises == rises + 1, $sformatf(
+        "%s: irq rose %0d times", what, sweep_irq_rises - rises));
+  sweep_post = int'(sweep_irq_cycle - sweep_start) - 2;
+  sweep_pin_changes = int'(sweep_changes - changes);
+  sweep_activation = int'(sweep_change_cycle - sweep_start) - 1;
+  check(sweep_pin_changes <= 1, $sformatf(
+        "%s: the spare pins changed in %0d cycles", what, sweep_pin_changes));
+  pop_completion(entry);
+  check(!entry.valid, $sformatf("%s: extra record", what));
+  reg_write(REG_IRQ_STATUS, 32'h1);
+  wait_idle(1000);
+  check(!busy && !repair_busy, $sformatf(
+        "%s: busy %0b repair_busy %0b after the record", what, busy, repair_busy));
+endtask
+
+// Field masks of an image word: the lines of disabled spares are left out
+function automatic logic [31:0] sweep_image_mask(input repair_t spares, input int part);
+  if (part == 0) return {2'b11, 1'b1, {14{spares.row1_en}}, 1'b1, {14{spares.row0_en}}};
+  if (part == 1) return {6'h3F, 1'b1, {12{spares.col1_en}}, 1'b1, {12{spares.col0_en}}};
+  return 32'hFFFF_FFFF;
+endfunction
+
+// Spare pins and REPAIR of every memory against a word set, the merged image of that set (or
+// none), and FUSE_STATUS
+task automatic sweep_check_state(input string what, input int set, input bit image_kept,
+                                 input bit fuse_valid);
+  image_entry_t entries[$];
+  logic [31:0] image[$];
+  logic [31:0] seen[$];
+  logic [31:0] body[$];
+  logic [31:0] value;
+  logic [31:0] mask;
+  repair_t word;
+  int length;
+
+  // Check the pins and the active words
+  for (int m = 0; m < NUM_MEM; m++) begin
+    word = sweep_pins(m);
+    check(gap_same_spares(word, sweep_words[set][m]), $sformatf(
+          "%s: spare pins of memory %0d show 0x%014h, expected 0x%014h",
+          what,
+          m,
+          word,
+          sweep_words[set][m]
+          ));
+    gap_read_repair(m, word);
+    check(gap_same_spares(word, sweep_words[set][m]), $sformatf(
+          "%s: REPAIR of memory %0d reads 0x%014h, expected 0x%014h",
+          what,
+          m,
+          word,
+          sweep_words[set][m]
+          ));
+  end
+
+  // Read the merged image and one word past it
+  if (image_kept) begin
+    for (int m = 0; m < NUM_MEM; m++) begin
+      word = sweep_words[set][m];
+      if (word.row0_en || word.row1_en || word.col0_en || word.col1_en) begin
+        entries.push_back('{m, word, 4'h0});
+      end
+    end
+    fuse_image(FUSE_VERSION_2, entries, image);
+  end
+  reg_read(REG_IMAGE_LEN, value);
+  check(value == 32'(image.size()), $sformatf(
+        "%s: IMAGE_LEN reads %0d, expected %0d", what, value, image.size()));
+  length = image.size();
+  for (int index = 0; index <= length; index++) begin
+    reg_write(REG_IMAGE_INDEX, 32'(index));
+    reg_read(REG_IMAGE_DATA, value);
+    seen.push_back(value);
+  end
+  for (int index = 0; index < length - 1; index++) begin
+    mask = 32'hFFFF_FFFF;
+    if (index > 0) mask = sweep_image_mask(entries[(index-1)/3].spares, (index - 1) % 3);
+    check((seen[index] & mask) == (image[index] & mask), $sformatf(
+          "%s: IMAGE_DATA[%0d] reads 0x%08h, expected 0x%08h (mask 0x%08h)",
+          what,
+          index,
+          seen[index],
+          image[index],
+          mask
+          ));
+    body.push_back(seen[index]);
+  end
+  if (length > 0) begin
+    check(seen[length-1] == fuse_image_crc(body), $sformatf(
+          "%s: image CRC 0x%08h, expected 0x%08h", what, seen[length-1], fuse_image_crc(body)));
+  end
+  check(seen[length] == 32'h0, $sformatf(
+        "%s: IMAGE_DATA[%0d] past the image reads 0x%08h", what, length, seen[length]));
+  reg_expect(REG_FUSE_STATUS, 32'(fuse_valid), 32'hFFFF_FFFF, {what, ", FUSE_STATUS"});
+endtask
+
+// Progress line of one point
+function automatic void sweep_report(input string kind, input int offset, input int errors);
+  if (error_count == errors) note($sformatf("abort_apply_sweep: %s A=%0d ok", kind, offset));
+  else begin
+    note($sformatf(
+         "abort_apply_sweep: %s A=%0d FAILED (%0d errors)", kind, offset, error_count - errors));
+  end
+endfunction
+
+// REPAIR_APPLY with an ABORT performed in cycles offsets[i]. An ABORT before the activation
+// keeps the old words and their image, one in it or later leaves the new words, and the image
+// of the apply is readable only when the ABORT comes within the two cycles before its record.
+// The activation and the record are taken from an apply without an abort: for merge 0 the
+// apply of the first image after a core reset, for merge 1 the merge of the second image
+// into the first words. A point starts from the state that the point before it left, with
+// the other image loaded when its words are active. After a failing point, and before every
+// merge, the state is built again from a core reset.
+task automatic sweep_apply(input bit merge, input bit near_record);
+  logic [31:0] none[$];
+  int offsets[$];
+  int activation;
+  int post;
+  int errors;
+  int old_set;
+  int old_image;
+  int new_set;
+  bit early;
+  bit kept;
+  string kind;
+  string what;
+  kind   = $sformatf("apply merge %0d", merge);
+
+  // Find the activation and the record without an abort
+  errors = error_count;
+  if (merge) begin
+    sweep_prepare(1'b1, kind);
+    new_set = SWEEP_MERGED;
+  end else begin
+    sweep_reset();
+    sweep_load_image(SWEEP_FIRST, kind);
+    new_set = SWEEP_FIRST;
+  end
+  sweep_timed(sweep_apply_word(merge), sweep_number, 1'b0, 0, {kind, " without abort"});
+  sweep_number++;
+  check(sweep_status == ST_OK, $sformatf(
+        "%s without abort ended %s", kind, status_name(sweep_status)));
+  check(sweep_pin_changes == 1, $sformatf(
+        "%s without abort: the spare pins changed in %0d cycles", kind, sweep_pin_changes));
+  activation = sweep_activation;
+  post = sweep_post;
+  note($sformatf(
+       "abort_apply_sweep: %s without abort shows new words from cycle %0d, posts in cycle %0d",
+       kind,
+       activation + 1,
+       post
+       ));
+  check(post <= 2 * NUM_MEM * REPAIR_W + NUM_MEM + 11, $sformatf(
+        "%s posts in cycle %0d, past the bound", kind, post));
+  sweep_check_state({kind, " without abort"}, new_set, 1'b1, 1'b1);
+  sweep_active = new_set;
+  sweep_image  = new_set;
+  sweep_known  = error_count == errors;
+
+  for (int offset = activation - 3; offset <= activation + 1; offset++) offsets.push_back(offset);
+  if (near_record) begin
+    for (int offset = post - 3; offset <= post + 1; offset++) offsets.push_back(offset);
+  end
+  foreach (offsets[i]) begin
+    errors = error_count;
+    what   = $sformatf("%s, ABORT in cycle %0d", kind, offsets[i]);
+
+    // Load the image of the other words, or start again from a core reset
+    if (merge) begin
+      if (!sweep_known || sweep_active != SWEEP_FIRST || sweep_loaded != SWEEP_SECOND) begin
+        sweep_prepare(1'b1, what);
+      end
+    end else if (!sweep_known) begin
+      sweep_prepare(1'b1, what);
+    end else if (sweep_loaded < 0 || sweep_loaded == sweep_active) begin
+      sweep_load_image(sweep_active == SWEEP_FIRST ? SWEEP_SECOND : SWEEP_FIRST, what);
+    end
+    old_set = sweep_active;
+    old_image = sweep_image;
+    new_set = merge ? SWEEP_MERGED : sweep_loaded;
+    early = offsets[i] < activation;
+    kept = early || offsets[i] >= post - 2;
+
+    // Apply, abort and check
+    sweep_timed(sweep_apply_word(merge), sweep_number, 1'b1, offsets[i], what);
+    sweep_number++;
+    check(sweep_status == (offsets[i] < post ? ST_ABORTED : ST_OK), $sformatf(
+          "%s: record %s", what, status_name(sweep_status)));
+    if (early) begin
+      check(sweep_pin_changes == 0, $sformatf("%s: the spare pins changed", what));
+    end else begin
+      check(sweep_pin_changes == 1 && sweep_activation == activation, $sformatf(
+            "%s: new words shown from cycle %0d, expected %0d",
+            what,
+            sweep_pin_changes == 1 ? sweep_activation + 1 : -1,
+            activation + 1
+            ));
+    end
+    if (offsets[i] >= post) begin
+      check(sweep_post == post, $sformatf("%s: record in cycle %0d", what, sweep_post));
+    end
+    sweep_active = early ? old_set : new_set;
+    sweep_image  = early ? old_image : (kept ? new_set : -1);
+    sweep_check_state(what, sweep_active, sweep_image >= 0, 1'b1);
+    check(int'(sweep_fuse_cycle - sweep_start) < sweep_abort_ready, $sformatf(
+          "%s: fuse_req high in cycle %0d", what, int'(sweep_fuse_cycle - sweep_start)));
+    sweep_known = error_count == errors;
+    sweep_report(kind, offsets[i], errors);
+  end
+endtask
+
+// FUSE_LOAD of the second image with an ABORT performed from six cycles before its record to
+// one cycle after. The image is kept when the ABORT comes within the two cycles before the
+// record, which an apply of the fuse image shows. Each point starts from a core reset with the
+// first image applied.
+task automatic sweep_load();
+  logic [31:0] none[$];
+  int post;
+  int errors;
+  int protocol_errors;
+  bit kept;
+  string kind;
+  string what;
+  kind = "fuse load";
+
+  // Find the record without an abort
+  sweep_prepare(1'b0, kind);
+  fuse_write_image(sweep_second_image);
+  sweep_timed(command_word(CMD_FUSE_LOAD), sweep_number, 1'b0, 0, {kind, " without abort"});
+  check(sweep_status == ST_OK, $sformatf(
+        "%s without abort ended %s", kind, status_name(sweep_status)));
+  post = sweep_post;
+  note($sformatf("abort_apply_sweep: %s without abort posts in cycle %0d", kind, post));
+  sweep_check_state({kind, " without abort"}, SWEEP_FIRST, 1'b1, 1'b1);
+  sweep_step(sweep_apply_word(1'b0), none, sweep_number + 1, ST_OK, {kind, ", apply"});
+  sweep_check_state({kind, " without abort, apply"}, SWEEP_SECOND, 1'b1, 1'b1);
+
+  for (int offset = post - 6; offset <= post + 1; offset++) begin
+    errors = error_count;
+    what   = $sformatf("%s, ABORT in cycle %0d", kind, offset);
+    kept   = offset >= post - 2;
+    sweep_prepare(1'b0, what);
+    protocol_errors = fuse.protocol_errors;
+    fuse_write_image(sweep_second_image);
+    sweep_timed(command_word(CMD_FUSE_LOAD), sweep_number, 1'b1, offset, what);
+    check(sweep_status == (offset < post ? ST_ABORTED : ST_OK), $sformatf(
+          "%s: record %s", what, status_name(sweep_status)));
+    if (offset >= post) begin
+      check(sweep_post == post, $sformatf("%s: record in cycle %0d", what, sweep_post));
+    end
+    check(sweep_pin_changes == 0, $sformatf("%s: the spare pins changed", what));
+    sweep_check_state(what, SWEEP_FIRST, 1'b1, kept);
+    check(int'(sweep_fuse_cycle - sweep_start) < sweep_abort_ready, $sformatf(
+          "%s: fuse_req high in cycle %0d, the ABORT's pready in %0d",
+          what,
+          int'(sweep_fuse_cycle - sweep_start),
+          sweep_abort_ready
+          ));
+    check(fuse.protocol_errors == protocol_errors, $sformatf(
+          "%s: fuse address changed under a request", what));
+
+    // Apply what the load left
+    sweep_step(sweep_apply_word(1'b0), none, sweep_number + 1, kept ? ST_OK : ST_NO_FUSE_IMAGE, {
+               what, ", apply"});
+    sweep_check_state({what, ", apply"}, kept ? SWEEP_SECOND : SWEEP_EMPTY, 1'b1, kept);
+    sweep_report(kind, offset, errors);
+  end
+endtask
+
+// ABORT around the activation and the record of REPAIR_APPLY and the record of FUSE_LOAD
+task automatic test_abort_apply_sweep();
+  longint unsigned setup;
+  longint unsigned ready;
+  int delay[2];
+  bit activation_only;
+  activation_only = $test$plusargs("ACTIVATION_ONLY");
+  check(BUILD_HAS_BIRA, "a merged apply needs rl_bira");
+  if (!BUILD_HAS_BIRA) return;
+  sweep_watch = 1'b1;
+  sweep_draw_images();
+
+  // Measure the ABORT write with nothing running, which does nothing
+  for (int round = 0; round < 2; round++) begin
+    @(negedge clk);
+    setup = cycle + 3;
+    sweep_write_at(setup, REG_ABORT, 32'h1, ready);
+    delay[round] = int'(ready - 1 - setup);
+  end
+  check(delay[0] == delay[1], $sformatf(
+        "ABORT performed %0d then %0d cycles after its setup", delay[0], delay[1]));
+  sweep_abort_delay = delay[1];
+  note($sformatf(
+       "abort_apply_sweep: ABORT performed %0d cycles after its setup phase", sweep_abort_delay));
+
+  sweep_apply(1'b0, !activation_only);
+  if (activation_only) return;
+  sweep_load();
+  sweep_apply(1'b1, 1'b0);
+endtask
+
 // Dispatch, one process per test
 initial begin : run_fuse_load
   wait (dispatch_ready);
@@ -907,6 +1501,15 @@ initial begin : run_fuse_crc_merge
   if (test_name == "fuse_crc_merge") begin
     dispatch_count++;
     test_fuse_crc_merge();
+    dispatch_done = 1'b1;
+  end
+end
+
+initial begin : run_abort_apply_sweep
+  wait (dispatch_ready);
+  if (test_name == "abort_apply_sweep") begin
+    dispatch_count++;
+    test_abort_apply_sweep();
     dispatch_done = 1'b1;
   end
 end
