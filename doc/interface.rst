@@ -1821,13 +1821,13 @@ exercises the case, where there is one.
      - ``ABORTED``, ``fuse_req`` withdrawn. The image is discarded unless the abort is
        performed in one of the two cycles before the record
      - eFuse image and repair
-     - ``repair_abort``
+     - ``repair_abort``, ``abort_apply_sweep``
    * - ``ABORT`` during ``REPAIR_APPLY``
      - ``ABORTED``. Before the activation cycle nothing changes. From it on the new words
        stay active, and ``IMAGE_LEN`` reads 0 unless the abort is performed in one of the
        two cycles before the record
      - eFuse image and repair
-     - ``repair_abort``, ``meet_abort_chain``
+     - ``repair_abort``, ``meet_abort_chain``, ``abort_apply_sweep``
    * - ``ABORT`` during the power-on sequence, a confirmation step included
      - The running step and the steps left, confirmation steps included, post
        ``ABORTED``
