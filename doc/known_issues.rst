@@ -30,6 +30,21 @@ Design
        rounds with one stuck cell and with two faulty bits in one word, and
        ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
        ``done``.
+   * - A serial memory can read repairable without a cover
+     - A stuck-at-0 cell below a stuck-at-1 cell of the same word can fail no read while the
+       stuck-at-1 cell is in place (see Fault location in the specification), so the analysis
+       can cover every failure it sees while no cover exists. Memory 63 of ``many`` (16 words
+       of 8 bits) with row 6 stuck at 0, columns 7 and 2 stuck at 1, cell (8,7) stuck at 1
+       and cells (1,6), (7,3), (2,3) and (9,1) stuck at 0, and no fuse spare, reads
+       repairable unconfirmed after March C-. After a merged apply, which takes column 2, the
+       next March C- gives repairable, although no two spare rows and two spare columns cover
+       these cells, and only a further apply and run give unrepairable. The power-on sequence
+       reruns only memories with the verdict repairable unconfirmed, so it stops at such a
+       repairable verdict. Under DiagRSMarch the same cells give unrepairable after the first
+       merged apply. The case was found by a campaign schedule with more serial maps and run
+       again by hand (not a make target). The serial maps of ``repair_campaign`` and
+       ``repair_campaign_serial`` (seeds 1 to 4) meet no such case, and both tests fail on
+       one.
    * - Size of the block
      - At full size the current RTL synthesizes to 1,032,052 cells and 111,473 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
@@ -111,6 +126,18 @@ Checks not yet run or not yet passing
 
    * - Check
      - State
+   * - Serial repair target missed
+     - ``repair_campaign_serial`` (``make test``, seeds 1 to 4) repairs 243 of 267 repairable
+       maps of the serial memories (91.0%, target 97%; per seed 54 of 63, 56 of 60, 68 of 74
+       and 65 of 70) over 413 maps, with no false repairable verdict, and it fails on the
+       miss. A map counts as repaired when the memory passes March C- after one or two merged
+       applies. A serial read locates one faulty cell per word, so where a word holds several
+       faulty bits (a stuck row, or cells of one word) the analysis covers only the cells it
+       sees, and can take a spare column for a line that needs a spare row. Of the 24 misses,
+       18 read unrepairable after the first merged apply, because the spares are then spent,
+       and 6 memories with a whole word stuck read repairable unconfirmed after both applies,
+       with a spare column on a new bit of that word each time. In ``repair_campaign`` the
+       serial memories give 120 of 126 (95.2%).
    * - Flop models of the netlist March C- test
      - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
        assignments, and in a large netlist a flop can take the new value of the flop before

@@ -112,13 +112,15 @@ Targets
      - Configurations
    * - Diagnosis: at least 98% of at least 2,000 single and double fault injections match
        the model, misses printed
-     - ``diagnosis_campaign``
+     - ``diagnosis_campaign`` (parallel and serial memories)
      - ``many``
    * - Repair: no false repairable verdict over 5,000 random fail maps, at least 97% of
        repairable maps repaired
      - ``repair_campaign`` (through the top level, four seeds of at least 1,260 maps,
-       repaired maps tested again), ``bira``
-       (analysis alone, two seeds), ``store_limit_boundary``, ``store_limit_random``
+       serial memories in every fourth iteration, repaired maps tested again),
+       ``repair_campaign_serial`` (serial memories alone, four seeds of at least 100 maps),
+       ``bira`` (analysis alone, two seeds), ``store_limit_boundary``,
+       ``store_limit_random``
      - ``many``, ``unit_bira``, ``mixed``
    * - Test time: model count plus at most 2 cycles per element boundary per group
      - ``test_time``, and the fault-free runs of ``march_c_clean``, ``group_depth_mix``,
@@ -127,6 +129,66 @@ Targets
    * - Bad commands: error status within 64 cycles
      - ``cmd_malformed``, ``tap_reject_time``, ``error_register``, proof ``rl_reject``
      - ``mixed``, ``nobira``, ``noserial``, ``notap``
+
+Campaigns
+~~~~~~~~~
+
+The campaigns run on ``many``, whose group 7 holds its 8 serial memories beside 56 parallel
+ones.
+
+``diagnosis_campaign`` injects one single or double fault into each memory of a run, until
+at least 2,000 injections are made, and repeats each double fault in the next run of its
+memory in the other order. The runs take DiagRSMarch, March C-, a random microcode program
+and a pause program for retention faults in turn, with retest on every fifth run. Runs 4 to
+7 of every 8 enable the serial memories with the parallel ones, and their random programs
+hold at most one write per element, each element with a random shift direction, as serial
+groups require. An injection matches when the records and the pass/fail flag of its memory
+equal the model's. Every miss is printed with its faults, and the test prints the matches
+per fault kind and those of parallel and serial memories apart.
+
+``repair_campaign`` puts fuse spares on about a third of the memories and stuck cells, rows
+and columns into every memory of an iteration, runs March C-, applies the merged repairs and
+runs March C- again. Every fourth iteration adds the serial memories. A parallel map is
+repairable when the model's exhaustive search covers its failing cells, and repaired when the
+memory passes the second run. A serial read locates one faulty cell per word (see Fault
+location in the specification), so the analysis of a serial memory does not see every
+failing cell. A serial map is therefore judged against an exhaustive search over its injected
+stuck cells that no fuse spare replaces. As in the power-on rounds, a serial memory that
+still fails with the verdict repairable or repairable unconfirmed gets a second merged apply
+and a run of its group. It counts as declared repairable when a run gives it the verdict
+repairable or when it passes a run after a merged apply, and as repaired when it passes
+after one or two merged applies. Each miss is printed with its defects, spares and verdicts.
+The test fails on a false repairable verdict of either kind of memory, on a serial verdict
+that differs from the model's, and when fewer than 97% of the repairable parallel maps are
+repaired. It prints the serial share apart.
+
+``repair_campaign_serial`` runs the same iterations on the serial memories alone and fails
+when fewer than 97% of their repairable maps are repaired. It is listed as a known failure
+(see Known issues).
+
+The table gives the CPU seconds of the campaign lines of the test list. Both versions were
+measured by hand with the test runner (``--config many --filter campaign``, three job slots)
+on the shared 8-core machine, one after the other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test and seeds
+     - Parallel memories only
+     - Now
+   * - ``diagnosis_campaign`` 1
+     - 21
+     - 105
+   * - ``repair_campaign`` 1 to 4, 1,260 maps each
+     - 70 to 73 each, 284 in all
+     - 95 to 99 each, 389 in all
+   * - ``repair_campaign_serial`` 1 to 4, 100 maps each
+     - not run
+     - 90 to 94 each, 365 in all
+
+The serial memories add about 550 CPU seconds to ``make test``. The diagnosis campaign grows
+most, because a serial group repeats every step for each bit position of its widest memory.
 
 Invariants
 ~~~~~~~~~~
@@ -577,7 +639,8 @@ default parameters, ``rl_ora_store`` for 144-bit, 21-bit and serial lanes, ``rl_
 The table gives the CPU seconds of single tests before and after these changes. They were
 measured by hand, not by a make target: both versions were built with the Verilator command
 and compile options of the test runner (coverage on for ``mixed``, off for ``many``) with the
-same tests, and each pair ran side by side on the shared 8-core machine.
+same tests, and each pair ran side by side on the shared 8-core machine. The campaign rows
+were measured before the campaigns included serial memories (see Campaigns).
 
 .. list-table::
    :header-rows: 1
@@ -607,11 +670,11 @@ same tests, and each pair ran side by side on the shared 8-core machine.
      - ``mixed``
      - 25.3
      - 15.7
-   * - ``repair_campaign`` 1, 1,260 maps
+   * - ``repair_campaign`` 1, 1,260 maps, parallel memories only
      - ``many``
      - 80.9
      - 66.1
-   * - ``diagnosis_campaign`` 1
+   * - ``diagnosis_campaign`` 1, parallel memories only
      - ``many``
      - 24.0
      - 20.4
@@ -1243,8 +1306,10 @@ These checks run outside CI, because they take hours or a machine of their own:
 A few figures of Known issues and of this page come from runs that no target makes: the
 comparison of the nonblocking flop models with the library models in Icarus, the profiles of
 ``serial_stuck_sweep`` and ``lane_group_flood``, the CPU time of tests built without
-coverage, the CPU time of single tests before and after the simulation-speed changes, and
-the equivalence proofs of those changes.
+coverage, the CPU time of single tests before and after the simulation-speed changes, the
+equivalence proofs of those changes, the CPU time of the campaign lines before and after the
+serial memories joined them, and the run of the serial case of A serial memory can read
+repairable without a cover.
 
 Not run
 ~~~~~~~
