@@ -61,8 +61,9 @@ LEADING_BUILDS = ["many", "mixed"]
 # Tests that run for minutes, started first in their build, so that a machine with few cores
 # does not end the run waiting on one of them
 LONG_TESTS = [
-    "repair_campaign", "poweron_abort_decide", "lane_last_address_retest",
-    "lane_double_read_split", "lane_group_flood", "serial_stuck_sweep", "test_time",
+    "repair_campaign", "repair_campaign_serial", "poweron_abort_decide",
+    "lane_last_address_retest", "lane_double_read_split", "lane_group_flood", "serial_stuck_sweep",
+    "test_time",
     "logacc_lanes_stall", "poweron_confirm_wrong", "poweron_abort_confirm", "serial_intermittent",
     "lane_conservation", "store_limit_boundary", "poweron_two_bits", "poweron_still_unconfirmed",
     "poweron_smoke", "bira", "diagnosis_campaign", "lane_retest_only_lanes", "error_register",

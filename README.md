@@ -140,7 +140,7 @@ in the Known issues page with their best figures.
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,032 of 2,032 match (100%) over 15 fault types, serial memories included: 1,904 of 1,904 on the 56 parallel memories of `many` and 128 of 128 on its 8 serial memories | `make test` (`diagnosis_campaign`) |
-| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,096 maps over four seeds. Parallel memories: 4,905 maps, 3,044 repairable by exhaustive search, 3,044 repaired (pass March C- again after the merged apply), 0 false repairable. Serial memories, in every fourth iteration: 191 maps, 126 repairable, 120 repaired (95.2%), 0 false repairable | `make test` (`repair_campaign`, seeds 1 to 4) |
+| repair, through the top level | 0 false repairable, at least 97% of repairable maps repaired | 5,096 maps over four seeds. Parallel memories: 4,905 maps, 3,044 repairable by exhaustive search, 3,044 repaired (pass March C- again after the merged apply), 0 false repairable. Serial memories, in every fourth iteration: 191 maps, 126 repairable, 120 repaired (95.2%, below the target, see the next row), 0 false repairable | `make test` (`repair_campaign`, seeds 1 to 4) |
 | repair of serial memories | 0 false repairable, at least 97% of repairable maps repaired | 97% not met: 413 maps of the serial memories alone, 267 repairable by exhaustive search over their stuck cells, 243 repaired (91.0%) after one or two merged applies, 0 false repairable (see the Known issues page) | `make test` (`repair_campaign_serial`, seeds 1 to 4) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
