@@ -1202,8 +1202,8 @@ with ABORTED, and CLEAR_STATUS. BUSY reads 1 from that first cycle on, also in a
 setup phase ended at the last reset edge. An APB access in that first cycle is applied to ERROR
 before the power-on program's own record. A power-on program that fails a check ends with ERROR
 and its code in the ERROR register, with SOURCE 2. When the power-on run posts its status,
-``lbist_done`` rises and ``lbist_pass`` is set if the status is PASS. Both hold until the next
-core reset.
+``lbist_done`` rises, and ``lbist_pass`` with it if the status is PASS, at the rising edge
+that writes ``STATUS.RESULT`` and sets ``IRQ.DONE``. Both hold until the next core reset.
 
 Requests that meet
 ------------------

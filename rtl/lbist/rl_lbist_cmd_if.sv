@@ -20,17 +20,20 @@ interface rl_lbist_cmd_if #(
   lbist_cfg_t cfg;
   logic [NUM_CHAIN-1:0] chain_mask;
 
-  // Session status, completion and signature
+  // Session status and signature
   lbist_status_t status;
-  logic complete;
   logic [MISR_W-1:0] misr;
+
+  // Completion posting this cycle, so that it lands with RESULT at the same edge
+  logic complete;
+  logic complete_pass;
 
   modport access (
       output cmd_valid, cmd_opcode, cmd_error, abort, clear_status, cfg, chain_mask,
-      input status, complete, misr
+      input status, complete, complete_pass, misr
   );
   modport ctrl(
       input cmd_valid, cmd_opcode, cmd_error, abort, clear_status, cfg, chain_mask,
-      output status, complete, misr
+      output status, complete, complete_pass, misr
   );
 endinterface

@@ -73,7 +73,6 @@ module rl_lbist_ctrl
 
   // Completion in this cycle
   logic post;
-  logic complete_q;
   result_e post_result;
   logic [SOURCE_W-1:0] post_source;
   result_e final_result;
@@ -617,7 +616,6 @@ module rl_lbist_ctrl
       tester_timeout_q <= 1'b0;
       permit_hold_q <= 1'b0;
       captures_q <= '0;
-      complete_q <= 1'b0;
     end else begin
       state_q <= state_d;
       command_q <= command_d;
@@ -641,7 +639,6 @@ module rl_lbist_ctrl
       tester_timeout_q <= tester_timeout_d;
       permit_hold_q <= permit_hold_d;
       captures_q <= captures_d;
-      complete_q <= post;
     end
   end
 
@@ -658,7 +655,8 @@ module rl_lbist_ctrl
           occ_test: all_test,
           captures: captures_q
       };
-  assign cmd.complete = complete_q;
+  assign cmd.complete = post;
+  assign cmd.complete_pass = post_result == RESULT_PASS;
   assign cmd.misr = codec.misr;
 
   // Core scan enable and tester-mode level

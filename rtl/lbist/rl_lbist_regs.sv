@@ -188,7 +188,7 @@ module rl_lbist_regs
   // Interrupt, error and power-on state
   logic irq_done_q;
   logic irq_enable_q;
-  logic irq_done;
+  logic irq_clear;
   error_e error_code_q;
   access_source_e error_source_q;
   logic [ERROR_COUNT_W-1:0] error_count_q;
@@ -445,9 +445,10 @@ module rl_lbist_regs
     end
   end
 
-  // Completion interrupt; a completion wins over a clear in the same cycle
-  assign irq_done = irq_done_q || cmd.complete;
-  assign irq = irq_done && irq_enable_q;
+  // Completion interrupt, set after a clear in the same cycle
+  assign irq_clear = cmd.clear_status ||
+      (accepted_write && (access_addr == WORD_IRQ) && access_wdata[0]);
+  assign irq = irq_done_q && irq_enable_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -456,8 +457,7 @@ module rl_lbist_regs
     end else begin
       if (cmd.complete) begin
         irq_done_q <= 1'b1;
-      end else if (cmd.clear_status || (accepted_write && (access_addr == WORD_IRQ) &&
-                                        access_wdata[0])) begin
+      end else if (irq_clear) begin
         irq_done_q <= 1'b0;
       end
       if (accepted_write && (access_addr == WORD_IRQ_ENABLE)) begin
@@ -479,12 +479,13 @@ module rl_lbist_regs
       if (!started_q) begin
         autostart_q <= autostart;
       end
-      if (poweron_cycle) begin
-        poweron_run_q <= 1'b1;
-      end else if (poweron_run_q && cmd.complete) begin
+      // Take the result at the edge that posts it, also when the program fails its check
+      if ((poweron_cycle || poweron_run_q) && cmd.complete) begin
         poweron_run_q <= 1'b0;
         lbist_done_q  <= 1'b1;
-        lbist_pass_q  <= cmd.status.result == RESULT_PASS;
+        lbist_pass_q  <= cmd.complete_pass;
+      end else if (poweron_cycle) begin
+        poweron_run_q <= 1'b1;
       end
     end
   end
@@ -547,7 +548,7 @@ module rl_lbist_regs
       WORD_BUILD: value = build_word;
       WORD_MAX_SHIFT: value = APB_DATA_W'(MAX_SHIFT);
       WORD_STATUS: value = status_word;
-      WORD_IRQ: value = APB_DATA_W'(irq_done);
+      WORD_IRQ: value = APB_DATA_W'(irq_done_q);
       WORD_IRQ_ENABLE: value = APB_DATA_W'(irq_enable_q);
       WORD_ERROR: value = error_word;
       WORD_MISR_LO: value = cmd.misr[APB_DATA_W-1:0];

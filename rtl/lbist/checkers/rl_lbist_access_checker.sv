@@ -34,6 +34,7 @@ module rl_lbist_access_checker
     input logic                       locked,
     input logic                       poweron_cycle,
     input logic                       irq_done_q,
+    input logic                       irq_clear,
     input error_e                     error_code_q,
     input logic   [ERROR_COUNT_W-1:0] error_count_q,
     input logic                       lbist_done,
@@ -43,11 +44,12 @@ module rl_lbist_access_checker
 
   logic outstanding;
 
-  // Track the command that owes a completion
+  // Track the command that owes a completion. A power-on program that fails its check posts in
+  // its own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= 1'b0;
-    end else if (cmd_valid || cmd_error) begin
+    end else if (cmd_valid) begin
       outstanding <= 1'b1;
     end else if (complete) begin
       outstanding <= 1'b0;
@@ -114,14 +116,20 @@ module rl_lbist_access_checker
 
   // One completion per accepted command
   completion_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) complete |-> outstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) complete |-> outstanding || cmd_error);
+
+  error_completes_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_error |-> complete);
 
   command_after_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid || cmd_error |->
-      !outstanding || complete);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid || cmd_error |-> !outstanding);
 
+  // The completion sets IRQ.DONE at the edge that writes RESULT, after a clear in that cycle
   completion_sets_done :
   assert property (@(posedge clk) disable iff (!rst_n) complete |=> irq_done_q);
+
+  clear_without_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_clear && !complete |=> !irq_done_q);
 
   // Configuration under lock
   config_stable_while_locked :
@@ -143,6 +151,9 @@ module rl_lbist_access_checker
 
   pass_needs_done :
   assert property (@(posedge clk) disable iff (!rst_n) lbist_pass |-> lbist_done);
+
+  done_at_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lbist_done) |-> $past(complete));
 
 endmodule
 
@@ -172,6 +183,7 @@ bind rl_lbist_access rl_lbist_access_checker #(
     .locked(u_regs.locked),
     .poweron_cycle(u_regs.poweron_cycle),
     .irq_done_q(u_regs.irq_done_q),
+    .irq_clear(u_regs.irq_clear),
     .error_code_q(u_regs.error_code_q),
     .error_count_q(u_regs.error_count_q),
     .lbist_done(lbist_done),

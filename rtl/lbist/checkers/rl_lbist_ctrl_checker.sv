@@ -78,8 +78,11 @@ module rl_lbist_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n) post |-> outstanding_q || cmd_error)
   else $error("completion without a command");
 
-  assert property (@(posedge clk) disable iff (!rst_n) complete == $past(post))
-  else $error("complete is not one cycle after the completion");
+  assert property (@(posedge clk) disable iff (!rst_n) complete == post)
+  else $error("complete is not given in the cycle that posts");
+
+  assert property (@(posedge clk) disable iff (!rst_n) post |=> !busy)
+  else $error("BUSY still high after the completion");
 
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_q |-> busy)
   else $error("BUSY low while a command is outstanding");
