@@ -193,11 +193,6 @@ Logic BIST subsystem
        clock monitor's accounting of the return to functional mode must change with it, so it
        is not in this landing. The layout constraints must carry false paths for these
        levels.
-   * - A failed clock switch can leave the codec clock off
-     - Each side of the codec clock mux starts only when the other side is fully clear. If
-       ``scan_clk`` stops within the first two of its edges of a switch that then times out,
-       the codec clock stays low (a clean stop, no glitch) until ``scan_clk`` runs again or a
-       core reset; the next START_LBIST then ends with TIMEOUT source 8 at its Test mode step.
    * - No domain clock at exactly 425 MHz in the tests
      - The testbench's domain clocks run at 2.4 ns to 6.1 ns (the fastest about 417 MHz) and
        one test at 1/16 of ``clk``. A domain at the full 425 MHz, the same frequency as

@@ -1053,8 +1053,11 @@ the command ends with PASS and MODE becomes COMPRESSION or BYPASS. If the switch
 mux select returns to ``clk`` and the command ends with TIMEOUT (source 8) in IDLE. If the OCC
 entry times out, test mode is lowered (with the functional-mode wait bounded by CT), the codec
 clock returns to ``clk``, and the command ends with TIMEOUT naming the domain, in IDLE. Should
-that switch back time out as well, TIMEOUT is still posted, and the mux takes ``clk`` as soon
-as ``scan_clk`` runs.
+that switch back time out as well, TIMEOUT is still posted. After either time-out the mux drops
+its ``scan_clk`` side at the edge that posts TIMEOUT, without waiting for a ``scan_clk`` edge,
+and takes ``clk``, so the next command runs on ``clk`` even when ``scan_clk`` has stopped. A
+``scan_clk`` that restarts in the last few cycles of the bound can have one codec clock pulse
+cut short then, which reaches no chain because the codec is idle and every shift gate closed.
 
 A tester capture in progress when EXIT_TESTER is accepted ends first (the domains not yet
 requested are not requested), within ``2 x N x (CT + 2)`` cycles. EXIT_TESTER then switches the

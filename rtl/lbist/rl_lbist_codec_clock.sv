@@ -5,8 +5,9 @@ module rl_lbist_codec_clock (
     input logic rst_n,
     input logic scan_clk,
 
-    // Select scan_clk, and the mux's report in clk
+    // Select scan_clk, drop a stopped scan_clk, and the mux's report in clk
     input  logic select_scan,
+    input  logic scan_stopped,
     output logic on_clk,
     output logic on_scan_clk,
     output logic scan_selected,
@@ -26,6 +27,7 @@ module rl_lbist_codec_clock (
       .clk1(scan_clk),
       .rst_n(rst_n),
       .select(select_scan),
+      .clk1_stopped(scan_stopped),
       .clk_out(codec_clk),
       .clk0_active(clk_active),
       .clk1_active(scan_active)

@@ -51,6 +51,7 @@ module rl_lbist_ctrl
   mode_e mode_q, mode_d;
   logic busy_q, busy_d;
   logic select_q, select_d;
+  logic scan_stopped_q, scan_stopped_d;
   logic occ_test_q, occ_test_d;
   logic scan_enable_q, scan_enable_d;
   logic permit_q, permit_d;
@@ -122,6 +123,7 @@ module rl_lbist_ctrl
       .rst_n(rst_n),
       .scan_clk(scan_clk),
       .select_scan(select_q),
+      .scan_stopped(scan_stopped_q),
       .on_clk(on_clk),
       .on_scan_clk(on_scan_clk),
       .scan_selected(scan_selected),
@@ -244,6 +246,7 @@ module rl_lbist_ctrl
     mode_d = mode_q;
     busy_d = busy_q;
     select_d = select_q;
+    scan_stopped_d = 1'b0;
     occ_test_d = occ_test_q;
     scan_enable_d = scan_enable_q;
     permit_d = permit_q;
@@ -319,12 +322,9 @@ module rl_lbist_ctrl
           post = 1'b1;
           post_result = RESULT_TIMEOUT;
           post_source = SOURCE_SWITCH;
-          if (select_q) begin
-            select_d = 1'b0;
-          end else begin
-            select_d = 1'b1;
-            permit_d = !permit_hold_q;
-          end
+          select_d = !select_q;
+          scan_stopped_d = select_q;
+          permit_d = select_q ? permit_q : !permit_hold_q;
         end
       end
 
@@ -478,11 +478,15 @@ module rl_lbist_ctrl
         end
       end
 
-      // Return the codec clock after a failed entry
+      // Return the codec clock after a failed entry. This time-out and the entry switch's own
+      // drop the scan_clk side without a scan_clk edge. A scan_clk that restarts in the last few
+      // cycles of the bound can then have one pulse cut short, which reaches no chain because the
+      // codec is idle.
       ST_SWITCH_BACK: begin
         if (on_clk || switch_over) begin
           post = 1'b1;
           post_result = RESULT_TIMEOUT;
+          scan_stopped_d = !on_clk;
         end
       end
 
@@ -599,6 +603,7 @@ module rl_lbist_ctrl
       mode_q <= MODE_IDLE;
       busy_q <= 1'b0;
       select_q <= 1'b0;
+      scan_stopped_q <= 1'b0;
       occ_test_q <= 1'b0;
       scan_enable_q <= 1'b0;
       permit_q <= 1'b0;
@@ -622,6 +627,7 @@ module rl_lbist_ctrl
       mode_q <= mode_d;
       busy_q <= busy_d;
       select_q <= select_d;
+      scan_stopped_q <= scan_stopped_d;
       occ_test_q <= occ_test_d;
       scan_enable_q <= scan_enable_d;
       permit_q <= permit_d;

@@ -19,6 +19,11 @@ module rl_lbist_ctrl_checker
     input result_e result,
     input logic    tester_capture_timeout,
 
+    // Next codec clock select and drop of a stopped scan_clk. The drop flop itself is an
+    // asynchronous clear and is not sampled here.
+    input logic select_next,
+    input logic scan_stopped_next,
+
     // Capture handshakes
     input logic  [NUM_DOMAIN-1:0] request,
     input logic  [NUM_DOMAIN-1:0] done,
@@ -148,6 +153,11 @@ module rl_lbist_ctrl_checker
       calculating_q |-> calc_cycles_q < CALC_COUNT_W'(WATCHDOG_CALC_LIMIT))
   else $error("watchdog computation past %0d cycles", WATCHDOG_CALC_LIMIT);
 
+  // The mux clears its scan_clk side for one cycle, while the select stays on clk
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_stopped_next |-> !select_next ##1 !select_next && !scan_stopped_next)
+  else $error("scan_clk side dropped around a select of scan_clk");
+
   // abort is only given while busy or with an accepted command
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> busy || cmd_valid || cmd_error)
   else $error("abort while not busy");
@@ -168,6 +178,8 @@ bind rl_lbist_ctrl rl_lbist_ctrl_checker #(
     .busy(busy_q),
     .result(result_q),
     .tester_capture_timeout(state_q == ST_TESTER_CAPTURE && capture_timed_out),
+    .select_next(select_d),
+    .scan_stopped_next(scan_stopped_d),
     .request(request),
     .done(done),
     .capture_timed_out(capture_timed_out),
