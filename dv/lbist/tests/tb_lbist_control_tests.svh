@@ -1930,6 +1930,617 @@
     end
   endtask
 
+  // Completions that meet a clear of IRQ.DONE, and the power-on outputs at the completion edge.
+  // Every trial starts on a cycle that is a multiple of 64 with the domain clocks at whole
+  // multiples of clk, so a completion posts at the same edge P in every repetition.
+  localparam int FROM_RUN = 0;
+  localparam int FROM_ENTER = 1;
+  localparam int FROM_POWERON = 2;
+  localparam int ACTION_NONE = 0;
+  localparam int ACTION_CLEAR_IRQ = 1;
+  localparam int ACTION_CLEAR_STATUS = 2;
+  localparam int ACTION_READ = 3;
+
+  typedef struct {
+    int                    source;
+    int                    action;
+    bit                    via_tdr;
+    int                    offset;
+    longint                done_offset;
+    int                    tdr_latency;
+    logic [APB_ADDR_W-1:0] read_address;
+    longint                abort_offset;
+    bit                    enable_irq;
+    longint                span;
+  } trial_t;
+
+  // Port levels in each cycle of a trial, sampled 1 ps after the edge that starts the cycle
+  bit trace_irq[$];
+  bit trace_done[$];
+  bit trace_pass[$];
+
+  function automatic int first_level(input bit trace[$], input bit level, input int from);
+    for (int index = from; index >= 0 && index < trace.size(); index++)
+      if (trace[index] == level) return index;
+    return -1;
+  endfunction
+
+  function automatic int rise_count(input bit trace[$]);
+    int count;
+    count = 0;
+    for (int index = 1; index < trace.size(); index++)
+      if (trace[index] && !trace[index-1]) count++;
+    return count;
+  endfunction
+
+  function automatic string source_name(input int source);
+    case (source)
+      FROM_RUN: return "run";
+      FROM_ENTER: return "ENTER time-out";
+      default: return "power-on run";
+    endcase
+  endfunction
+
+  function automatic string action_name(input int action, input bit via_tdr);
+    string name;
+    case (action)
+      ACTION_CLEAR_IRQ: name = "write of 1 to IRQ";
+      ACTION_CLEAR_STATUS: name = "CLEAR_STATUS";
+      ACTION_READ: name = "read";
+      default: name = "no access";
+    endcase
+    return {name, pick(via_tdr, " over the TDR", " over APB")};
+  endfunction
+
+  function automatic string edge_name(input longint offset);
+    return offset < 0 ? $sformatf("P-%0d", -offset) : $sformatf("P+%0d", offset);
+  endfunction
+
+  task automatic set_repeatable_domains();
+    for (int domain = 0; domain < NUM_DOMAIN; domain++)
+      set_domain_period(domain, (domain % 2 + 1) * clk_period);
+  endtask
+
+  // Wait until just after the edge that starts the target cycle
+  task automatic wait_after_edge(input longint target);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cycle < target);
+  endtask
+
+  task automatic record_ports(input longint first, input longint count);
+    trace_irq = {};
+    trace_done = {};
+    trace_pass = {};
+    wait_after_edge(first);
+    check(cycle == first, $sformatf("port trace started in cycle %0d, planned %0d", cycle, first));
+    repeat (count) begin
+      trace_irq.push_back(irq === 1'b1);
+      trace_done.push_back(lbist_done === 1'b1);
+      trace_pass.push_back(lbist_pass === 1'b1);
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Core reset whose first cycle after it is the given cycle
+  task automatic reset_until(input longint first);
+    wait_after_edge(first - 16);
+    rst_n = 1'b0;
+    session = 1'b0;
+    monitor_clear++;
+    wait_after_edge(first);
+    rst_n = 1'b1;
+    reset_end_cycle = cycle;
+    session = autostart;
+  endtask
+
+  // Park tck low and restart it 601 ps after the edge that starts cycle start, then send one
+  // write. tck then has a fixed phase to clk, so the write lands on the same clk edge every
+  // time. The delays are literals because the tests carry no delay waiver.
+  task automatic tdr_write_from(input longint start, input logic [APB_ADDR_W-1:0] address,
+                                input logic [APB_DATA_W-1:0] data, output bit ready);
+    logic [TDR_W-1:0] seen;
+    tck_stop_level = 1'b0;
+    if (tck_running) begin
+      tck_running = 1'b0;
+      @(negedge tck);
+    end
+    if (tck !== 1'b0) fail("tck not parked low");
+    wait_after_edge(start);
+    #600;
+    tck_running = 1'b1;
+    u_tdr.transfer(1'b1, address, data, seen);
+    ready = seen[TDR_READY_BIT] === 1'b1;
+  endtask
+
+  // One completion, with an access placed so that it takes effect at edge P + offset
+  task automatic completion_trial(input trial_t trial, output logic [APB_DATA_W-1:0] read_value,
+                                  output bit ready);
+    longint start;
+    longint target;
+    bit start_error;
+    bit access_error;
+    logic [APB_ADDR_W-1:0] clear_address;
+    logic [APB_DATA_W-1:0] clear_data;
+    clear_address = trial.action == ACTION_CLEAR_IRQ ? REG_IRQ : REG_CMD;
+    clear_data = trial.action == ACTION_CLEAR_IRQ ? 32'h1 : command(OP_CLEAR_STATUS);
+    read_value = '0;
+    ready = 1'b1;
+    start_error = 1'b0;
+    access_error = 1'b0;
+    if (trial.source != FROM_POWERON) begin
+      wait_occ_ready(2000);
+      reg_write(REG_IRQ, 32'h1);
+    end
+    start = ((cycle + 600) / 64 + 1) * 64;
+    target = start + trial.done_offset + trial.offset;
+    session = 1'b1;
+    fork
+      record_ports(start, trial.span);
+      begin
+        if (trial.source == FROM_POWERON) begin
+          reset_until(start);
+          if (trial.enable_irq) apb_write_at(start + 4, REG_IRQ_ENABLE, 32'h1, start_error);
+          if (trial.abort_offset >= 0)
+            apb_write_at(start + trial.abort_offset, REG_CMD, command(OP_ABORT), start_error);
+        end else begin
+          apb_write_at(start, REG_CMD, command(trial.source == FROM_RUN ? OP_START_LBIST :
+                                               OP_ENTER_COMPRESSION), start_error);
+        end
+        if (trial.action == ACTION_READ)
+          apb_read_at(target, trial.read_address, read_value, access_error);
+        else if (trial.action != ACTION_NONE && !trial.via_tdr)
+          apb_write_at(target, clear_address, clear_data, access_error);
+      end
+      if (trial.action != ACTION_NONE && trial.action != ACTION_READ && trial.via_tdr)
+        tdr_write_from(target - trial.tdr_latency, clear_address, clear_data, ready);
+    join
+    session = 1'b0;
+    check(!start_error, $sformatf("%s: a start or enable write was rejected",
+                                  source_name(trial.source)));
+    check(!access_error, $sformatf("%s: %s at %s rejected", source_name(trial.source),
+                                   action_name(trial.action, trial.via_tdr),
+                                   edge_name(trial.offset)));
+  endtask
+
+  // Expected completion status of each source
+  function automatic result_e source_result(input int source);
+    return source == FROM_ENTER ? RESULT_TIMEOUT : RESULT_PASS;
+  endfunction
+
+  function automatic int unsigned source_timeout(input int source);
+    return source == FROM_ENTER ? int'(SOURCE_SWITCH) : 0;
+  endfunction
+
+  // Clk edges from a tck restart to the edge at which a TDR clear takes effect, seen on irq
+  task automatic tdr_clear_latency(input int action, output int latency);
+    longint start;
+    int fall;
+    bit ready;
+    latency = 0;
+    check(irq === 1'b1, "irq low before the TDR latency measurement");
+    start = ((cycle + 100) / 64 + 1) * 64;
+    fork
+      record_ports(start, 600);
+      tdr_write_from(start, action == ACTION_CLEAR_IRQ ? REG_IRQ : REG_CMD,
+                     action == ACTION_CLEAR_IRQ ? 32'h1 : command(OP_CLEAR_STATUS), ready);
+    join
+    fall = first_level(trace_irq, 1'b0, 0);
+    if (!ready || fall < 1) begin
+      fail($sformatf("TDR %s: READY %0b, irq fell at trace index %0d", action_name(action, 1'b1),
+                     ready, fall));
+      return;
+    end
+    latency = fall - 1;
+    note($sformatf("TDR latency: %s takes effect at the clk edge %0d cycles after the tck restart",
+                   action_name(action, 1'b1), latency));
+  endtask
+
+  // Checks of one clear trial at the ports and registers
+  task automatic check_clear_trial(input trial_t trial, input bit ready);
+    string what;
+    int rise;
+    int fall;
+    bit clears;
+    logic [APB_DATA_W-1:0] value;
+    logic [TDR_W-1:0] seen;
+    status_t status;
+    result_e expected;
+    what = $sformatf("%s: %s at %s", source_name(trial.source),
+                     action_name(trial.action, trial.via_tdr), edge_name(trial.offset));
+    clears = trial.offset >= 1;
+    if (trial.via_tdr) check(ready, {what, ": READY not captured, the write was not sent"});
+    rise = first_level(trace_irq, 1'b1, 0);
+    fall = rise < 0 ? -1 : first_level(trace_irq, 1'b0, rise);
+    check(trace_irq[0] == 1'b0, {what, ": irq high at the start"});
+    check(rise == trial.done_offset + 1, $sformatf(
+          "%s: irq rose at the edge ending cycle %0d of the trial, P ends cycle %0d", what,
+          rise - 1, trial.done_offset));
+    if (clears)
+      check(fall == trial.done_offset + trial.offset + 1, $sformatf(
+            "%s: irq %s, expected to fall at %s", what,
+            fall < 0 ? "stayed high" : {"fell at ", edge_name(fall - 1 - trial.done_offset)},
+            edge_name(trial.offset)));
+    else
+      check(fall < 0, $sformatf("%s: irq fell at %s, expected to stay high", what,
+                                edge_name(fall - 1 - trial.done_offset)));
+    check(rise_count(trace_irq) == 1, $sformatf("%s: irq rose %0d times", what,
+                                               rise_count(trace_irq)));
+    reg_read(REG_IRQ, value);
+    check(value == 32'(!clears), $sformatf("%s: IRQ.DONE %0d, expected %0d", what, value,
+                                           !clears));
+    read_status(status);
+    expected = trial.action == ACTION_CLEAR_STATUS && clears ? RESULT_NONE :
+        source_result(trial.source);
+    check(status.result == expected && status.timeout_source ==
+          (expected == RESULT_NONE ? 0 : source_timeout(trial.source)), $sformatf(
+          "%s: RESULT %s TIMEOUT_SOURCE %0d, expected %s %0d", what, status.result.name(),
+          status.timeout_source, expected.name(),
+          expected == RESULT_NONE ? 0 : source_timeout(trial.source)));
+    check(!status.busy && status.mode == MODE_IDLE, $sformatf("%s: BUSY %0b MODE %s", what,
+                                                             status.busy, status.mode.name()));
+    if (trial.via_tdr) begin
+      tdr_send(1'b0, REG_ID, '0, seen);
+      check(seen[TDR_ERROR_BIT] === 1'b0, {what, ": the TDR write was rejected or dropped"});
+    end
+    note($sformatf("%s: IRQ.DONE %0d irq %0b RESULT %s", what, value, irq, status.result.name()));
+  endtask
+
+  // Registers just before and just after the completion edge. A read returns the value held
+  // at the edge that ends its setup phase, so a read whose access phase is in cycle P + 2
+  // shows the state that edge P left.
+  task automatic check_edge_read(input trial_t trial, input logic [APB_DATA_W-1:0] value,
+                                 input result_e expected, input bit pass);
+    string what;
+    status_t status;
+    logic [APB_DATA_W-1:0] wanted;
+    bit after;
+    after = trial.offset == 2;
+    what = $sformatf("%s: read of 0x%03h showing the state after %s", source_name(trial.source),
+                     trial.read_address, edge_name(trial.offset - 2));
+    status = decode_status(value);
+    case (trial.read_address)
+      REG_STATUS: begin
+        if (after)
+          check(!status.busy && status.result == expected, $sformatf(
+                "%s: BUSY %0b RESULT %s, expected BUSY 0 and %s", what, status.busy,
+                status.result.name(), expected.name()));
+        else
+          check(status.busy, $sformatf("%s: BUSY 0 RESULT %s, expected BUSY 1", what,
+                                       status.result.name()));
+      end
+      REG_POWERON: begin
+        // AUTOSTART is sampled at the end of the first cycle after the reset
+        wanted = {29'b0, after && pass, after, trial.done_offset + trial.offset >= 2};
+        check(value == wanted, $sformatf("%s: POWERON 0x%08h, expected 0x%08h", what, value,
+                                         wanted));
+      end
+      default: check(value == 32'(after), $sformatf("%s: IRQ.DONE %0d, expected %0d", what,
+                                                   value, after));
+    endcase
+  endtask
+
+  // Clear points around the completion of one source
+  task automatic completion_clear_points(input int source, input int first_offset,
+                                         input int last_offset, input bit with_tdr);
+    trial_t trial;
+    logic [APB_DATA_W-1:0] value;
+    bit ready;
+    int rise;
+    int latency[3];
+    trial.source = source;
+    trial.action = ACTION_NONE;
+    trial.via_tdr = 1'b0;
+    trial.offset = 0;
+    trial.done_offset = 0;
+    trial.tdr_latency = 0;
+    trial.read_address = REG_STATUS;
+    trial.abort_offset = -1;
+    trial.enable_irq = 1'b1;
+    trial.span = SWITCH_TIMEOUT + 600;
+    latency = '{0, 0, 0};
+
+    // Reference completion
+    completion_trial(trial, value, ready);
+    rise = first_level(trace_irq, 1'b1, 0);
+    if (rise < 1) begin
+      fail($sformatf("%s: no completion within %0d cycles", source_name(source), trial.span));
+      return;
+    end
+    trial.done_offset = rise - 1;
+    trial.span = trial.done_offset + (last_offset > 2 ? last_offset : 2) + 24;
+    note($sformatf("%s: completion edge P ends cycle %0d of the trial", source_name(source),
+                   trial.done_offset));
+
+    // STATUS and IRQ on either side of P, and the TDR latency while irq is high
+    for (int round = 0; round < 4; round++) begin
+      trial.action = ACTION_READ;
+      trial.read_address = round < 2 ? REG_STATUS : REG_IRQ;
+      trial.offset = round % 2 + 1;
+      completion_trial(trial, value, ready);
+      check(first_level(trace_irq, 1'b1, 0) == rise, $sformatf(
+            "%s: completion moved to trace index %0d from %0d", source_name(source),
+            first_level(trace_irq, 1'b1, 0), rise));
+      check_edge_read(trial, value, source_result(source), 1'b0);
+      if (with_tdr && round < 2)
+        tdr_clear_latency(round == 0 ? ACTION_CLEAR_IRQ : ACTION_CLEAR_STATUS,
+                          latency[round == 0 ? ACTION_CLEAR_IRQ : ACTION_CLEAR_STATUS]);
+    end
+    note($sformatf("%s: BUSY falls, RESULT is written and IRQ.DONE is set at P",
+                   source_name(source)));
+
+    // Clears at each edge around P
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      for (int action = ACTION_CLEAR_IRQ; action <= ACTION_CLEAR_STATUS; action++) begin
+        for (int path = 0; path <= int'(with_tdr); path++) begin
+          trial.action = action;
+          trial.offset = offset;
+          trial.via_tdr = path == 1;
+          trial.tdr_latency = latency[action];
+          completion_trial(trial, value, ready);
+          check_clear_trial(trial, ready);
+        end
+      end
+    end
+    trial.via_tdr = 1'b0;
+  endtask
+
+  task automatic test_irq_clear_completion();
+    lbist_config_t config_value;
+    reset_dut();
+    set_repeatable_domains();
+    tck_period = 5 * clk_period;
+    wait_cycles(20);
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+    note($sformatf("clears at P-1 to P+3 of a run, over APB%s", pick(BUILD_HAS_TDR,
+                                                                      " and the TDR", "")));
+    completion_clear_points(FROM_RUN, -1, 3, BUILD_HAS_TDR);
+    note("clears at P to P+2 of an ENTER that times out with scan_clk stopped");
+    completion_clear_points(FROM_ENTER, 0, 2, 1'b0);
+    note("clears at P to P+2 of the power-on run");
+    set_ties(poweron_config());
+    completion_clear_points(FROM_POWERON, 0, 2, 1'b0);
+    autostart = 1'b0;
+  endtask
+
+  // Power-on outputs against the completion edge, for each status
+  task automatic poweron_done_case(input result_e expected, input lbist_config_t config_value);
+    trial_t trial;
+    logic [APB_DATA_W-1:0] value;
+    bit ready;
+    bit pass;
+    int done_rise;
+    int irq_rise;
+    int pass_rise;
+    int edge_index;
+    string what;
+    pass = expected == RESULT_PASS;
+    what = $sformatf("power-on %s", expected.name());
+    set_ties(config_value);
+    if (expected == RESULT_FAIL) por_signature = ~config_value.signature;
+    if (expected == RESULT_ERROR) por_divider = 3;
+    trial.source = FROM_POWERON;
+    trial.action = ACTION_NONE;
+    trial.via_tdr = 1'b0;
+    trial.offset = 0;
+    trial.done_offset = 0;
+    trial.tdr_latency = 0;
+    trial.read_address = REG_STATUS;
+    trial.abort_offset = expected == RESULT_ABORTED ? 60 : -1;
+    trial.enable_irq = expected != RESULT_ERROR;
+    trial.span = lbist_watchdog(config_value) + 200;
+
+    // Reference: the edges of irq, lbist_done and lbist_pass. A failed check posts before
+    // IRQ_ENABLE can be written, so there P is the edge of lbist_done and the reads place it.
+    completion_trial(trial, value, ready);
+    done_rise = first_level(trace_done, 1'b1, 0);
+    irq_rise = first_level(trace_irq, 1'b1, 0);
+    pass_rise = first_level(trace_pass, 1'b1, 0);
+    edge_index = trial.enable_irq ? irq_rise : done_rise;
+    if (edge_index < 1) begin
+      fail($sformatf("%s: no completion within %0d cycles", what, trial.span));
+      return;
+    end
+    trial.done_offset = edge_index - 1;
+    check(done_rise == edge_index, $sformatf("%s: lbist_done rose at %s, the completion is at P",
+                                             what, edge_name(done_rise - edge_index)));
+    check(first_level(trace_done, 1'b0, done_rise) < 0, {what, ": lbist_done did not hold"});
+    if (pass)
+      check(pass_rise == edge_index, $sformatf(
+            "%s: lbist_pass rose at %s, the completion is at P", what,
+            pass_rise < 0 ? "no edge" : edge_name(pass_rise - edge_index)));
+    else
+      check(pass_rise < 0, $sformatf("%s: lbist_pass rose", what));
+    note($sformatf("%s: P ends cycle %0d (from %s), lbist_done rose at %s, lbist_pass %s",
+                   what, trial.done_offset, pick(trial.enable_irq, "irq", "lbist_done"),
+                   edge_name(done_rise - edge_index),
+                   pass_rise < 0 ? "low" : {"rose at ", edge_name(pass_rise - edge_index)}));
+
+    // STATUS, POWERON and IRQ on either side of P
+    trial.span = trial.done_offset + 26;
+    for (int round = 0; round < 6; round++) begin
+      trial.action = ACTION_READ;
+      trial.read_address = round < 2 ? REG_STATUS : round < 4 ? REG_POWERON : REG_IRQ;
+      trial.offset = round % 2 + 1;
+      completion_trial(trial, value, ready);
+      check(first_level(trace_done, 1'b1, 0) == done_rise, $sformatf(
+            "%s: lbist_done moved to trace index %0d from %0d", what,
+            first_level(trace_done, 1'b1, 0), done_rise));
+      check_edge_read(trial, value, expected, pass);
+    end
+    note($sformatf("%s: STATUS, POWERON and IRQ read on either side of P", what));
+  endtask
+
+  task automatic test_poweron_done_edge();
+    lbist_config_t config_value;
+    result_e outcomes[4] = '{RESULT_PASS, RESULT_FAIL, RESULT_ABORTED, RESULT_ERROR};
+    reset_dut();
+    set_repeatable_domains();
+    wait_cycles(20);
+    wait_occ_ready(400);
+    config_value = poweron_config();
+    foreach (outcomes[index]) poweron_done_case(outcomes[index], config_value);
+    autostart = 1'b0;
+  endtask
+
+  // Wait until an absolute time in ps, with literal delays only
+  task automatic wait_until_time(input longint target);
+    while ($time + 1000 <= target) #1000;
+    while ($time < target) #1;
+  endtask
+
+  // ENTER with scan_clk stopped after a number of its rising edges past the acceptance edge.
+  // The clock runs with its last rising edge before that edge phase_ps earlier, and stopping
+  // it in a high phase parks it low after that phase, in a low phase parks it high after the
+  // next rising edge.
+  task automatic drive_switch_clock(input longint access, input int unsigned period,
+                                    input longint phase_ps, input int edges, input bit level);
+    longint accept_time;
+    longint last_rise;
+    longint start_time;
+    longint stop_time;
+    wait_after_edge(access - 250);
+    accept_time = $time - 1 + (access + 1 - cycle) * clk_period;
+    last_rise = accept_time - phase_ps;
+    start_time = last_rise - 4 * longint'(period) - (period - period / 2);
+    stop_time = last_rise + edges * longint'(period) + (level ? -1 : 1) * longint'(period / 4);
+    if (start_time <= $time) begin
+      fail("scan_clk start planned in the past");
+      return;
+    end
+    wait_until_time(start_time);
+    u_tester.run_clock();
+    wait_until_time(stop_time);
+    u_tester.stop_clock(level);
+  endtask
+
+  int switch_cases = 0;
+  int switch_failed_cases = 0;
+  int switch_completed = 0;
+  int switch_timeouts[2] = '{0, 0};
+
+  task automatic switch_stop_case(input bit bypass, input int unsigned period, input int edges,
+                                  input bit level, input int percent,
+                                  input lbist_config_t config_value);
+    longint access;
+    longint phase_ps;
+    longint accept_rises;
+    bit error;
+    int errors_before;
+    result_e result;
+    result_e entry;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    string what;
+    phase_ps = (longint'(period) * percent / 100) | 1;
+    what = $sformatf("%s, scan_clk %0d ps, phase %0d%%, stopped %s after %0d edges",
+                     pick(bypass, "ENTER_BYPASS", "ENTER_COMPRESSION"), period, percent,
+                     pick(level, "high", "low"), edges);
+    errors_before = error_count;
+    switch_cases++;
+    u_tester.set_period(period);
+    wait_occ_ready(2000);
+    reg_write(REG_IRQ, 32'h1);
+    access = ((cycle + 300) / 64 + 1) * 64;
+    session = 1'b1;
+    fork
+      begin
+        apb_write_at(access, REG_CMD, command(bypass ? OP_ENTER_BYPASS : OP_ENTER_COMPRESSION),
+                     error);
+        accept_rises = u_tester.rises;
+      end
+      drive_switch_clock(access, period, phase_ps, edges, level);
+    join
+    check(!error, {what, ": ENTER rejected"});
+    check(u_tester.rises - accept_rises == edges && scan_clk === level, $sformatf(
+          "%s: scan_clk gave %0d edges and stopped at %0b", what, u_tester.rises - accept_rises,
+          scan_clk));
+
+    // The switch times out and the codec returns to clk, or it had the edges it needed and
+    // the session stands with scan_clk stopped
+    wait_done(SWITCH_TIMEOUT + 2 * config_value.capture_timeout + 200, result);
+    read_status(status);
+    if (result == RESULT_PASS) begin
+      switch_completed++;
+      check(status.mode == (bypass ? MODE_BYPASS : MODE_COMPRESSION) && status.codec_scan &&
+            test_mode === 1'b1, $sformatf("%s: ENTER passed with MODE %s CODEC_SCAN %0b", what,
+                                          status.mode.name(), status.codec_scan));
+
+      // EXIT with scan_clk stopped times out and keeps the session
+      reg_write(REG_IRQ, 32'h1);
+      expect_accept(OP_EXIT_TESTER);
+      wait_done(SWITCH_TIMEOUT + 200, result);
+      read_status(status);
+      check(result == RESULT_TIMEOUT && status.timeout_source == SOURCE_SWITCH &&
+            status.mode == (bypass ? MODE_BYPASS : MODE_COMPRESSION) && status.codec_scan,
+            $sformatf("%s: EXIT with scan_clk stopped ended %s source %0d MODE %s", what,
+                      result.name(), status.timeout_source, status.mode.name()));
+      exit_tester(RESULT_PASS, result);
+    end else begin
+      session = 1'b0;
+      if (edges > 0) switch_timeouts[bypass]++;
+      check(result == RESULT_TIMEOUT && status.timeout_source == SOURCE_SWITCH &&
+            status.mode == MODE_IDLE && !status.busy && !status.codec_scan &&
+            test_mode === 1'b0, $sformatf(
+            "%s: ENTER ended %s source %0d MODE %s CODEC_SCAN %0b test_mode %0b", what,
+            result.name(), status.timeout_source, status.mode.name(), status.codec_scan,
+            test_mode));
+      check(last_done_cycle - access <= SWITCH_TIMEOUT + 64, $sformatf(
+            "%s: switch time-out after %0d cycles", what, last_done_cycle - access));
+    end
+    entry = result;
+
+    // Two runs with scan_clk still stopped
+    for (int run = 0; run < 2; run++) begin
+      wait_occ_ready(2000);
+      run_lbist(config_value, -1, result, misr);
+      read_status(status);
+      check(result == RESULT_PASS && misr == config_value.signature, $sformatf(
+            "%s: run %0d after the time-out ended %s source %0d MISR 0x%016h", what, run,
+            result.name(), status.timeout_source, misr));
+    end
+
+    // scan_clk runs again: ENTER and EXIT
+    wait_occ_ready(2000);
+    enter_tester(bypass, RESULT_PASS, result);
+    if (result == RESULT_PASS) exit_tester(RESULT_PASS, result);
+    check(scan_clk === 1'b0 && u_tester.parked, {what, ": scan_clk not parked low"});
+    if (error_count != errors_before) switch_failed_cases++;
+    note($sformatf("%s: switch %s, %s", what, pick(entry == RESULT_PASS, "completed",
+                                                    "timed out"),
+                   pick(error_count == errors_before, "ok", "FAILED")));
+  endtask
+
+  task automatic test_switch_timeout_stopped();
+    lbist_config_t config_value;
+    int unsigned periods[2] = '{10000, 27000};
+    int percents[4] = '{13, 41, 68, 93};
+    reset_dut();
+    wait_occ_ready(400);
+    config_value = passing_config();
+    configure(config_value);
+    for (int bypass = 0; bypass < 2; bypass++)
+      foreach (periods[period_index])
+        for (int edges = 0; edges <= 3; edges++)
+          for (int level = 0; level < 2; level++)
+            foreach (percents[percent_index])
+              switch_stop_case(bypass == 1, periods[period_index], edges, level == 1,
+                               percents[percent_index], config_value);
+    note($sformatf("%0d cases: %0d switches completed, %0d and %0d timed out after scan_clk edges",
+                   switch_cases, switch_completed, switch_timeouts[0], switch_timeouts[1]));
+    note($sformatf("%0d of %0d cases failed", switch_failed_cases, switch_cases));
+
+    // Without a time-out after scan_clk edges the case under test was not reached
+    for (int bypass = 0; bypass < 2; bypass++)
+      check(switch_timeouts[bypass] > 0, $sformatf(
+            "no %s switch timed out after a scan_clk edge", pick(bypass == 1, "bypass",
+                                                                 "compression")));
+  endtask
+
   task automatic run_control_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1967,6 +2578,9 @@
       "lbist_enter_timeout": test_enter_timeout();
       "lbist_shift_timing": test_shift_timing();
       "lbist_watchdog": test_watchdog();
+      "lbist_irq_clear_completion": test_irq_clear_completion();
+      "lbist_switch_timeout_stopped": test_switch_timeout_stopped();
+      "lbist_poweron_done_edge": test_poweron_done_edge();
       default: found = 1'b0;
     endcase
   endtask
