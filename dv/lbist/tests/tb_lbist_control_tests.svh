@@ -2515,6 +2515,63 @@
                    pick(error_count == errors_before, "ok", "FAILED")));
   endtask
 
+  // ENTER with a domain stopped: the switch to scan_clk completes, scan_clk stops, the OCC
+  // entry times out and so does the switch back. The next runs must still use clk.
+  task automatic switch_back_case(input bit bypass, input bit level, input int domain,
+                                  input lbist_config_t config_value);
+    result_e result;
+    status_t status;
+    logic [MISR_W-1:0] misr;
+    longint start;
+    int errors_before;
+    string what;
+    what = $sformatf("%s with domain %0d stopped, scan_clk stopped %s after the switch",
+                     pick(bypass, "ENTER_BYPASS", "ENTER_COMPRESSION"), domain,
+                     pick(level, "high", "low"));
+    errors_before = error_count;
+    switch_cases++;
+    u_tester.set_period(10000);
+    wait_occ_ready(2000);
+    stop_domain(domain, 1'b0);
+    wait_cycles(20);
+    reg_write(REG_IRQ, 32'h1);
+    u_tester.run_clock();
+    session = 1'b1;
+    expect_accept(bypass ? OP_ENTER_BYPASS : OP_ENTER_COMPRESSION);
+    start = cycle;
+    do read_status(status); while (!status.codec_scan && cycle - start < 200);
+    check(status.codec_scan, {what, ": CODEC_SCAN not set by the switch"});
+    u_tester.stop_clock(level);
+    wait_done(2 * SWITCH_TIMEOUT + 4 * (config_value.capture_timeout + 2) + 200, result);
+    session = 1'b0;
+    read_status(status);
+    check(result == RESULT_TIMEOUT && status.timeout_source == domain &&
+          status.mode == MODE_IDLE && !status.busy && test_mode === 1'b0, $sformatf(
+          "%s: ENTER ended %s source %0d MODE %s test_mode %0b", what, result.name(),
+          status.timeout_source, status.mode.name(), test_mode));
+    start_domain(domain);
+    wait_occ_settled(4000);
+    read_status(status);
+    check(!status.codec_scan, {what, ": CODEC_SCAN still set after the time-out"});
+
+    // Two runs with scan_clk still stopped
+    for (int run = 0; run < 2; run++) begin
+      wait_occ_ready(2000);
+      run_lbist(config_value, -1, result, misr);
+      read_status(status);
+      check(result == RESULT_PASS && misr == config_value.signature, $sformatf(
+            "%s: run %0d after the time-out ended %s source %0d MISR 0x%016h", what, run,
+            result.name(), status.timeout_source, misr));
+    end
+
+    // scan_clk runs again: ENTER and EXIT
+    wait_occ_ready(2000);
+    enter_tester(bypass, RESULT_PASS, result);
+    if (result == RESULT_PASS) exit_tester(RESULT_PASS, result);
+    if (error_count != errors_before) switch_failed_cases++;
+    note($sformatf("%s: %s", what, pick(error_count == errors_before, "ok", "FAILED")));
+  endtask
+
   task automatic test_switch_timeout_stopped();
     lbist_config_t config_value;
     int unsigned periods[2] = '{10000, 27000};
@@ -2530,6 +2587,10 @@
             foreach (percents[percent_index])
               switch_stop_case(bypass == 1, periods[period_index], edges, level == 1,
                                percents[percent_index], config_value);
+    for (int bypass = 0; bypass < 2; bypass++)
+      for (int level = 0; level < 2; level++)
+        switch_back_case(bypass == 1, level == 1, bypass == 1 ? 0 : NUM_DOMAIN - 1,
+                         config_value);
     note($sformatf("%0d cases: %0d switches completed, %0d and %0d timed out after scan_clk edges",
                    switch_cases, switch_completed, switch_timeouts[0], switch_timeouts[1]));
     note($sformatf("%0d of %0d cases failed", switch_failed_cases, switch_cases));
