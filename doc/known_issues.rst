@@ -61,15 +61,15 @@ Design
        No further area work was done after this figure. The rules for verdicts after a stop
        and for serial spare evidence came later and add about 1,050 flops, most of them
        eleven per scheduler lane. That count is taken from the RTL by hand, because
-       ``make synth`` and ``make synth-pnr`` were not run again.
+       ``make synth`` was not run again.
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
-       4 elements) synthesizes to 68,405 ASAP7 cells and 9,099 flops with the unit hierarchy
-       kept (``make synth-pnr``): ``rl_ora`` 17,329 (25.3%), ``rl_bira`` 16,938,
-       ``rl_access`` 12,677, ``rl_repair`` 8,852, ``rl_sched`` 5,265, the three collars 4,906
-       and ``rl_seq`` 2,428. The largest single modules are ``rl_repair`` (8,852 cells),
-       the top modules of ``rl_bira`` and ``rl_access`` without their submodules (7,485 and
-       7,314) and the spare pivot of ``rl_bira`` (7,224). With three memories and one slot the build
+       4 elements) synthesizes to 69,210 ASAP7 cells and 9,165 flops with the unit hierarchy
+       kept (``make synth-pnr``): ``rl_ora`` 17,217 (24.9%), ``rl_bira`` 17,217,
+       ``rl_access`` 13,108, ``rl_repair`` 8,766, ``rl_sched`` 5,470, the three collars 4,891
+       and ``rl_seq`` 2,531. The largest single modules are ``rl_repair`` (8,766 cells),
+       the top modules of ``rl_bira`` and ``rl_access`` without their submodules (7,755 and
+       7,425) and the spare pivot of ``rl_bira`` (7,305). With three memories and one slot the build
        parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
        netlist and lays each out from the same config and SDC: the memory side (the top
        level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),

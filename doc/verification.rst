@@ -1022,17 +1022,13 @@ group, cell count and area. It fails on a missing report, a figure it cannot par
 unrouted net, a DRC violation or a negative slack, and on an ``rl_access`` part without both
 payload groups at both corners.
 
-The last ``make pnr`` run was made in two goes from the same netlist, config and SDC. The
-first synthesized the wrapper, cut the five parts, passed both netlist checks and took the
-memory side and ``rl_ora`` through global routing, two parts at a time on two cores each,
-and was stopped in their detailed routing. The second resumed those two parts at detailed
-routing on three cores each, then laid out ``rl_access`` and ``rl_repair`` on four cores each
-and ``rl_bira`` on six, never more than two parts at a time, and ``syn/pnr_summary.py``
-passed all five. The detailed routing of the memory side took 41 minutes and peaked at
-7.6 GB, so keep ``RL_PNR_JOBS`` at two on a machine of 24 GB that runs other work. That run
-had an asynchronous clock group in place of the payload bounds. The bounds have been timed by
-OpenSTA on the synthesized netlist of the layout build and on the cut ``rl_access`` and memory
-side parts, not yet in a layout.
+The last ``make pnr`` run, on the current RTL, passed in one go in 100 minutes on a machine
+of 8 cores and 23 GB that ran simulations beside it: 2 minutes of synthesis, then the five
+parts two at a time on four cores each (memory side 44 minutes, ``rl_ora`` 45, ``rl_bira`` 44,
+``rl_access`` 29, ``rl_repair`` 17). The detailed routing of the memory side took 35 minutes
+and peaked at 7.4 GB, so keep ``RL_PNR_JOBS`` at two on a machine of 24 GB that runs other
+work. Its figures are in the README. The payload bounds of the TCK handshake are timed in the
+``rl_access`` part at both corners.
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -1306,9 +1302,8 @@ These checks run outside CI, because they take hours or a machine of their own:
 * ``make synth-pnr``, on the layout build.
 * ``make pnr``, which also runs the two netlist checks on the synthesized netlist of the
   layout build: the reset from X in Icarus, and ``march_faults`` on the ``netlist``
-  configuration under Verilator. Its run on the RTL of version 1.0, made in two goes (see
-  Synthesis and layout), routed all five parts with no DRC violation and no negative slack
-  at either corner, and both netlist checks passed.
+  configuration under Verilator. Its run on the current RTL routed all five parts with no
+  DRC violation and no negative slack at either corner, and both netlist checks passed.
 
 A few figures of Known issues and of this page come from runs that no target makes: the
 comparison of the nonblocking flop models with the library models in Icarus, the profiles of

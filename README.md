@@ -9,10 +9,10 @@ columns per memory, and applies soft repairs from an eFuse image and from its ow
 Version 1.0 was released with every feature of the specification in the RTL and wired into
 the top, and with the layout build passing `make pnr` part by part. Since then the
 specification states one outcome for a stopped run and the exact abort cycle rule, and a
-serial memory's spare column is flagged defective only on exact evidence; the RTL and the
-tests follow, but the layout has not been run again on that RTL. The repository also holds a
-logic BIST and scan-compression subsystem, described below. The open items are listed in the
-Known issues page.
+serial memory's spare column is flagged defective only on exact evidence. The RTL and the
+tests follow, and the layout build passes `make pnr` again on the current RTL. The repository
+also holds a logic BIST and scan-compression subsystem, described below. The open items are
+listed in the Known issues page.
 
 ```
  APB4 ──┐                                              ┌── fail-record stream
@@ -126,8 +126,8 @@ You can run a single test with
 The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
 `make elab` come from the whole `.ci/run` of the current RTL and scripts on a clean clone with
 an empty home folder, on six cores (see Check times). Those of `make synth-pnr` and `make pnr`
-come from their last runs, made by hand on the RTL of version 1.0, and `make synth` was run
-again by hand on that RTL with the same result. Since version 1.0, `rl_bira_pivot`,
+come from their last runs, made by hand on the current RTL, and those of `make synth` from two
+runs by hand on the RTL of version 1.0, with the same result. Since version 1.0, `rl_bira_pivot`,
 `rl_ora_arb`, `rl_ora_store` and `rl_ora_log` were changed for simulation speed, each change
 proved equivalent to the code before it (see Simulation speed in the Verification page), and
 the stop-outcome and serial spare rules changed `rl_access`, `rl_ora` and `rl_bira` (about
@@ -155,9 +155,9 @@ in the Known issues page with their best figures.
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the RTL of version 1.0 (per unit under Synthesis and layout). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
-| layout build size | under 40,000 cells for one layout run | 68,405 cells and 9,099 flops (`rl_ora` 17,329, `rl_bira` 16,938, `rl_access` 12,677, `rl_repair` 8,852, `rl_sched` 5,265, collars 4,906, `rl_seq` 2,428), +461.4 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the RTL of version 1.0, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,759 cells and 3 macros) core clock +882.9 and +14.8 ps, TCK +5,940.0 and +20.6 ps; `rl_ora` (16,269 cells) +812.1 and +19.3 ps; `rl_bira` (15,825 cells) +607.2 and +19.5 ps; `rl_access` (13,165 cells) core clock +634.5 and +14.6 ps, TCK +2,861.7 and +38.0 ps; `rl_repair` (8,946 cells) +211.2 and +16.6 ps. Paths between parts are not timed | `make pnr` |
-| netlist reset | every control output known after reset from X | passed (Icarus) on the 68,405-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
+| layout build size | under 40,000 cells for one layout run | 69,210 cells and 9,165 flops (`rl_ora` 17,217, `rl_bira` 17,217, `rl_access` 13,108, `rl_repair` 8,766, `rl_sched` 5,470, collars 4,891, `rl_seq` 2,531), +453.3 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,767 cells and 3 macros) core clock +912.1 and +15.7 ps, TCK +5,947.7 and +20.8 ps; `rl_ora` (16,269 cells) +545.1 and +20.9 ps; `rl_bira` (15,947 cells) +619.5 and +16.3 ps; `rl_access` (13,541 cells) core clock +559.3 and +14.7 ps, TCK +2,857.9 and +37.9 ps, TCK handshake payload bounds (setup, WC and BC) request +2,122.9 and +2,247.0 ps, result +9,777.3 and +9,898.2 ps; `rl_repair` (8,803 cells) +212.7 and +18.8 ps. Paths between parts are not timed | `make pnr` |
+| netlist reset | every control output known after reset from X | passed (Icarus) on the 69,210-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed on the same netlist: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
 ### Check times
@@ -215,7 +215,7 @@ A 144-bit comparator lane is about 13,200 cells and 1,478 flops, and the fail ar
 
 The layout build (`syn/rl_pnr_top.sv`) wraps `rl_top` with three ASAP7 fakeram macros behind
 real collars, with one slot, a 4-entry fail log and 4 microcode elements. It synthesizes to
-68,405 cells, past the 40,000-cell line for one layout run, so `make pnr` lays it out part by
+69,210 cells, past the 40,000-cell line for one layout run, so `make pnr` lays it out part by
 part (the memory side, `rl_ora`, `rl_bira`, `rl_access` and `rl_repair`) from one config and
 SDC. The flow, the constraints, the parts and the netlist checks are described under Synthesis
 and layout in the Verification page.
