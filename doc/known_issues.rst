@@ -152,9 +152,11 @@ Checks not yet run or not yet passing
        longest test was ``poweron_abort_decide`` on ``mixed``, 335 s in the ``.ci/run`` of
        version 1.0.
    * - Mutant waivers
-     - ``make mutants-mbist`` kills 28 of the memory BIST's 30 rows. Rows 6 and 11 survive and are waived as
-       equivalent by reasoning (reset values that are never read), not by an equivalence
-       proof with eqy or mcy.
+     - ``make mutants-mbist`` kills 28 of the memory BIST's 30 rows. Rows 6 and 11 survive and
+       are waived as equivalent. Row 11 (``pausing`` set on a start) is proved equivalent
+       with eqy, unbounded, by ``python3 scripts/mutant_equiv.py 11``, which runs by hand
+       outside CI. Row 6 (the reset value of a group flag that is never read) is waived by
+       its written argument only, not by an eqy or mcy proof.
    * - Full-size timing before placement only
      - ``make synth`` was run twice on the RTL of version 1.0, outside CI, with the same
        figures (189 minutes in Yosys the first time, 39 the second). At the slow corner its OpenSTA step gives +287.1 ps

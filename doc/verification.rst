@@ -668,20 +668,31 @@ and at least 100,000 cycles above it. A mutant is killed when its test fails, th
 limit included. The test is stopped at its first failed check, since that check already
 fails it, and a failed assertion stops the simulation by itself. The target fails on a
 survivor without a waiver, a build error, a run that ends only by the wall-clock limit, a
-row whose old text has left its file, or more than two waivers. A row whose text moved is
-run on the nearest line that holds it. Rows 6 and 11 are waived as equivalent by reasoning
-in their waiver field. No equivalence proof with eqy or mcy was run for them.
+row whose old text has left its file, or more than two waivers. Each row stores the current
+line of its drawn text. A row whose text has moved is run on the nearest line that holds it,
+and ``python3 scripts/mutants.py renumber`` stores that line in the table.
+
+Rows 6 and 11 survive and are waived as equivalent, each with its argument in its waiver field.
+Row 11 sets ``pausing`` when a slot accepts a start (line 447 of ``rl_seq.sv``), and it is
+proved equivalent with eqy. ``python3 scripts/mutant_equiv.py 11`` applies the row to a copy of
+``rl_seq.sv`` and runs ``formal/mutant_11.eqy``, which compares the original and the mutated
+slot at their ports through the flat-port wrapper ``formal/rl_seq_equiv.sv``, as one slot with
+the default ``UCODE_DEPTH`` (32). ``pausing``, the slot state and the decisions taken from them
+(``start_accept``, ``running``, ``cursor_ready`` and ``enter``) are left unmatched, so that the
+partitions that read ``pausing`` hold the whole path from a start through ``STATE_LOAD`` to
+``STATE_RUN``. The slot state and ``pausing`` start from their reset values. Every other
+register is matched by name and cut into a free input that both sides share, so the proof
+covers any values of those registers. Every one of the 419 partitions is proved by ``abc pdr``,
+which is unbounded, so the proof has no depth. The check is run by hand, outside CI, because CI
+does not install eqy. Measured by hand with that command, it took 225 CPU seconds with three
+jobs. Row 6 rests on its written argument alone, and no eqy or mcy proof has been run for it.
 
 The mutant of row 31 reorders delayed-assignment members of the generated root class, and
 that of row 27 renames a trigger member, whose name is a hash of its expression. Every object
 includes that class, so none of their objects comes from the compiler cache, and their
-evaluation code is compiled at ``-O0`` (see Check runner). In the last ``make mutants`` each
-of these two rows took about 70 CPU seconds, against 7 to 21 for the other rows, and each of
-their tests, slower at ``-O0``, failed within 60,000 cycles.
-
-The simulation-speed changes of ``rl_ora_arb`` moved the lines of rows 19, 21 and 22 by one
-to seven lines without changing their text, and the run applies each of them to the nearest
-line that holds it, as it prints.
+evaluation code is compiled at ``-O0`` (see Check runner). In the run with the compiler cache
+given below, each of these two rows took about 70 CPU seconds, against 7 to 21 for the other
+rows, and each of their tests, slower at ``-O0``, failed within 60,000 cycles.
 
 Where the test list holds a shorter test that kills a row's mutant, the row names that test,
 so that the clean run is short as well. Row 16 names ``serial_same_direction``, which in
@@ -689,10 +700,10 @@ so that the clean run is short as well. Row 16 names ``serial_same_direction``, 
 in and passes without the mutant in 93,000 cycles. ``serial_stuck_sweep`` with seed 3,
 which it named before, takes 1.1 million cycles in ``make test``.
 
-The last run of ``make mutants``, with two job slots on a machine shared with other builds,
-killed 28 rows, left rows 6 and 11 as their waivers state, and used 728 CPU seconds: 149 for
-the two clean builds, 32 for the clean runs, 530 for the mutant builds and 17 for the mutant
-runs.
+The last run of ``make mutants-mbist`` killed 28 rows and left rows 6 and 11 as their
+waivers state. An earlier run with the compiler cache, with two job slots on a machine shared
+with other builds, used 728 CPU seconds: 149 for the two clean builds, 32 for the clean runs,
+530 for the mutant builds and 17 for the mutant runs.
 
 Formal proofs
 -------------
