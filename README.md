@@ -268,7 +268,7 @@ and its layout are not run yet (see Known issues).
 | bad commands | error status within 64 cycles | worst 7 cycles (TDR path, from the access's arrival in the core half), 2 cycles over APB | `make test` (`lbist_bad_commands`) |
 | mutants | 30 rows, each killed or, at most two, waived | the 16 rows of `lbist_access`, `lbist_prpg` and `lbist_compact` run in CI: 14 killed, 2 waived as equivalent at the ports (rows 40 and 44). The 14 rows of the controller and the OCC were run by hand: 12 killed, rows 53 and 61 survive, so those units stay out of CI (see Known issues) | `make mutants` (`mutants-lbist`) |
 | lint and elaboration | clean | clean on `lbist_default`, `lbist_no_tdr` and `lbist_wide` | `make lint`, `make elab` |
-| size and timing on the way | under 40,000 cells, 425 MHz at the slow corner | 11,391 cells and 1,252 flops (`rl_lbist_ctrl` 4,319, `rl_lbist_access` 3,430, `rl_lbist_prpg` 798, the compactor and OCCs flattened into the top 2,844); no negative setup slack before placement, worst flop path +615.5 ps, clock-gate latch inputs 0 ps (time borrowing), clocks declared at the ports only | `make synth-lbist` |
+| size and timing on the way | under 40,000 cells, 425 MHz at the slow corner | 11,476 cells and 1,254 flops (`rl_lbist_ctrl` 4,281, `rl_lbist_access` 3,553, `rl_lbist_prpg` 798, the compactor and OCCs flattened into the top 2,844); no negative setup slack before placement, worst flop path +493.0 ps (`autostart` to the run watchdog), clock-gate latch inputs 0 ps (time borrowing), tester-mode paths on `scan_clock` +5,949.2 ps or more, TDR payload bounds +2,141.2 ps (request) and +9,785.3 ps (result), clocks declared at the ports only | `make synth-lbist` |
 
 ## Documents and folders
 
