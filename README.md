@@ -125,7 +125,7 @@ You can run a single test with
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
 `make elab` come from the whole `.ci/run` of the current RTL and scripts on a clean clone with
-an empty home folder, on six cores (see Check times). Those of `make synth-pnr` and `make pnr`
+an empty home folder, on eight cores (see Check times). Those of `make synth-pnr` and `make pnr`
 come from their last runs, made by hand on the current RTL, and those of `make synth` from two
 runs by hand on the RTL of version 1.0, with the same result. Since version 1.0, `rl_bira_pivot`,
 `rl_ora_arb`, `rl_ora_store` and `rl_ora_log` were changed for simulation speed, each change
@@ -136,7 +136,7 @@ in the Known issues page with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 195 of 195 | `make test` (`test-mbist`) |
+| test suite | every test passes | 197 of 201 pass. The 4 that fail are the four seeds of `repair_campaign_serial`, which measure the missed serial repair target and are listed as known failures | `make test` (`test-mbist`) |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,032 of 2,032 match (100%) over 15 fault types, serial memories included: 1,904 of 1,904 on the 56 parallel memories of `many` and 128 of 128 on its 8 serial memories | `make test` (`diagnosis_campaign`) |
@@ -151,7 +151,7 @@ in the Known issues page with their best figures.
 | register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | met: on two cores (`taskset -c 0,1`) the whole run passed in 3,055 s (50.9 minutes) with 6,018 CPU s, of which the memory BIST's checks took 4,755 and the logic BIST subsystem's 1,261; on six cores it passed in 1,537 s (25.6 minutes) with 6,483 CPU s (memory BIST 5,247). No run on eight cores was made (see Check times) | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | on eight cores the targets of the whole run took 1,039 s (17.3 minutes) with 6,718 CPU s, of which the memory BIST's checks took 5,084 and the logic BIST subsystem's 1,631, with a full-size synthesis running beside it at low priority. The last run on two cores (`taskset -c 0,1`) passed in 3,055 s (50.9 minutes) with 6,018 CPU s, on an earlier state of the tests (see Check times); the current tests were not run on two cores | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the RTL of version 1.0 (per unit under Synthesis and layout). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
@@ -167,29 +167,33 @@ The memory BIST's checks may use 9,000 CPU s of it, package installation include
 logic BIST subsystem's 2,500. `.ci/run` prints the CPU seconds of each target, of the package
 installation and of each block's checks.
 
-Two whole `.ci/run`s of the current RTL and scripts were made side by side on clean clones with
-empty home folders: one pinned to two cores (`taskset -c 0,1`) and one on the other six, while
-nothing else used the first two.
+The last whole `.ci/run`, of the current RTL and tests on a clean clone with an empty home
+folder, ran on eight cores while a full-size `make synth` ran beside it at low priority. Two
+earlier whole runs, of the state before `abort_apply_sweep`, the serial campaign maps and the
+last three logic BIST control tests were added, were made side by side: one pinned to two cores
+(`taskset -c 0,1`) and one on the other six, while nothing else used the first two.
 
-| target | six cores: wall s | CPU s | two cores: wall s | CPU s |
-| --- | --- | --- | --- | --- |
-| `make lint-mbist` | 40 | 88 | 91 | 100 |
-| `make elab-mbist` | 286 | 165 | 257 | 178 |
-| `make test-mbist` | 1,534 | 3,796 | 3,053 | 3,408 |
-| `make coverage-mbist` | 3 | 2 | 2 | 2 |
-| `make formal-mbist` | 159 | 181 | 170 | 170 |
-| `make mutants-mbist` | 1,145 | 1,015 | 2,108 | 897 |
-| `make lint-lbist` | 2 | 1 | 3 | 1 |
-| `make elab-lbist` | 3 | 2 | 4 | 2 |
-| `make test-lbist` | 1,226 | 716 | 2,690 | 786 |
-| `make mutants-lbist` | 1,091 | 514 | 2,142 | 472 |
-| memory BIST checks | | 5,247 | | 4,755 |
-| logic BIST subsystem checks | | 1,233 | | 1,261 |
-| whole run (package installation included) | 1,537 | 6,483 | 3,055 | 6,018 |
+| target | current, eight cores: wall s | CPU s | earlier, six cores: wall s | CPU s | earlier, two cores: wall s | CPU s |
+| --- | --- | --- | --- | --- | --- | --- |
+| `make lint-mbist` | 54 | 106 | 40 | 88 | 91 | 100 |
+| `make elab-mbist` | 227 | 169 | 286 | 165 | 257 | 178 |
+| `make test-mbist` | 1,037 | 3,792 | 1,534 | 3,796 | 3,053 | 3,408 |
+| `make coverage-mbist` | 2 | 2 | 3 | 2 | 2 | 2 |
+| `make formal-mbist` | 77 | 145 | 159 | 181 | 170 | 170 |
+| `make mutants-mbist` | 810 | 870 | 1,145 | 1,015 | 2,108 | 897 |
+| `make lint-lbist` | 2 | 1 | 2 | 1 | 3 | 1 |
+| `make elab-lbist` | 3 | 2 | 3 | 2 | 4 | 2 |
+| `make test-lbist` | 876 | 990 | 1,226 | 716 | 2,690 | 786 |
+| `make mutants-lbist` | 807 | 638 | 1,091 | 514 | 2,142 | 472 |
+| memory BIST checks | | 5,084 | | 5,247 | | 4,755 |
+| logic BIST subsystem checks | | 1,631 | | 1,233 | | 1,261 |
+| whole run (package installation included) | 1,039 (targets only) | 6,718 | 1,537 | 6,483 | 3,055 | 6,018 |
 
-Both passed with 273 of 273 tests (195 of the memory BIST, 78 of the logic BIST subsystem).
-The run on two cores took 50.9 minutes. The CPU seconds of one target differ between the two
-runs because the targets of a run share its cores.
+The current run passed with 280 tests and the 4 known failures of `repair_campaign_serial`
+(197 of 201 of the memory BIST, 83 of 83 of the logic BIST subsystem). The earlier two passed
+with 273 of 273 tests, and the run on two cores took 50.9 minutes. At 6,718 CPU s a run on two
+cores is expected to take about 56 minutes, which was not measured. The CPU seconds of one
+target differ between runs because the targets of a run share its cores.
 
 ### Synthesis and layout
 
@@ -261,7 +265,7 @@ and its layout are not run yet (see Known issues).
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 78 of 78 (77 top-level test lines on four configurations and the OCC unit testbench) | `make test` (`test-lbist`) |
+| test suite | every test passes | 83 of 83 (82 top-level test lines on four configurations and the OCC unit testbench) | `make test` (`test-lbist`) |
 | LBIST runs against the model | at least 500 runs, pass/fail and signature equal to the model's in every run | 525 of 525 on the default build and 525 of 525 on `large` (`lbist_campaign`), besides every run of the other LBIST tests | `make test` |
 | compression | at least 98% of random cubes with 2% care bits encoded on the default build, every encoded cube loaded exactly | 200 of 200 cubes encoded (100%), every care bit of every cube loaded through the RTL (6,000 care bits, 0 wrong) | `make test` (`compression_encoded`) |
 | at-speed capture | in two-pulse mode the launch and capture pulses are consecutive `dom_clk` cycles, no pulse outside a window | checked by the clock monitor of every `cut_clk` in every test (two-pulse spacing equal to one domain period, pulse widths, no pulse outside a window), with domain clocks of 2.4 ns (417 MHz) to 6.1 ns and one at 1/16 of `clk`, stopped and restarted | `make test` |
