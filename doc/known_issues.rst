@@ -175,9 +175,9 @@ Checks not yet run or not yet passing
    * - Test time limit
      - A test stops at 900 CPU s. The repair campaign on ``many`` used 798 CPU s as one test
        on an idle machine and passed that limit in a CI run on a busy one, so it runs as four
-       seeds of at least 1,260 maps each (190 to 205 CPU s each in ``make test``). The
-       longest test was ``poweron_abort_decide`` on ``mixed``, 335 s in the ``.ci/run`` of
-       version 1.0.
+       seeds of at least 1,260 maps each. In the last ``.ci/run`` each seed of it used 92 to
+       99 CPU s, each seed of ``repair_campaign_serial`` 86 to 89 and ``diagnosis_campaign``
+       107, and the longest test took 133 s (``repair_campaign_serial``, seed 1).
    * - Mutant waivers
      - ``make mutants-mbist`` kills 28 of the memory BIST's 30 rows. Rows 6 and 11 survive and
        are waived as equivalent. Row 11 (``pausing`` set on a start) is proved equivalent
