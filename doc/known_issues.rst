@@ -126,6 +126,11 @@ Checks not yet run or not yet passing
 
    * - Check
      - State
+   * - Negative slack before placement does not fail the synthesis targets
+     - The timing step of ``make synth`` and ``make synth-pnr`` prints the worst setup slack
+       and the payload groups but ends without an error on a negative slack, so the README
+       figure must be read from its report. ``make synth-lbist`` and ``make pnr`` fail on a
+       negative slack.
    * - Serial repair target missed
      - ``repair_campaign_serial`` (``make test``, seeds 1 to 4) repairs 243 of 267 repairable
        maps of the serial memories (91.0%, target 97%; per seed 54 of 63, 56 of 60, 68 of 74
@@ -208,8 +213,10 @@ Logic BIST subsystem
      - Line, branch and cover-point coverage, the SymbiYosys proofs (pulse count and window
        per OCC, gate exclusivity, bounded completion, TDR handshake), the slow- and
        fast-corner timing with generated clocks and ``make pnr`` of the subsystem are the next
-       step and have not been run. ``make synth-lbist`` ran once on the way (see the README),
-       with the clocks declared at the ports only.
+       step and have not been run. ``make synth-lbist`` ran on the way (see the README),
+       with the clocks declared at the ports only, so the TDR payload bounds are timed
+       before placement only. ``test_mode`` leaves a ``clk`` flop, so its ``scan_clk`` port
+       delays time no path, and its timing script says so.
    * - Raw controller levels at the OCC gate latches
      - The OCC's functional-gate enable takes the controller's request and test-mode levels
        without a synchronizer. The request term makes a request withdrawn while the domain
