@@ -533,7 +533,8 @@ cycle is not.
      - RO
      -
      - 0
-     - Word ``IMAGE_INDEX`` of the last merged image, 0 at or past ``IMAGE_LEN``
+     - Word ``IMAGE_INDEX`` of the last merged image, 0 at or past ``IMAGE_LEN``. It
+       follows ``IMAGE_LEN`` one cycle later
    * - 0x0D8
      - ``IMAGE_LEN``
      - RO

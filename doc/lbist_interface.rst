@@ -302,7 +302,8 @@ because ``scan_clk`` may be stopped high, and the ``clk``-side select flops at t
 edge of ``clk``, so a ``clk`` pulse in progress completes. The codec clock then stays low for
 the rest of the reset, and after the reset the ``clk`` select rises on ``clk``, giving only
 full pulses. A ``scan_clk`` pulse in progress when a core reset asserts may be cut short; that
-is the one exception to the pulse-width rule, and the tester does not assert a core reset
+and the switch time-out of Tester modes are the only exceptions to the pulse-width rule, and
+the tester does not assert a core reset
 while it shifts. The codec therefore runs on ``clk`` after a reset even when ``scan_clk`` is
 stopped, and every OCC returns to functional pass-through even when its domain clock is
 stopped.

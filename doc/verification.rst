@@ -180,14 +180,15 @@ on the shared 8-core machine, one after the other.
    * - ``diagnosis_campaign`` 1
      - 21
      - 105
-   * - ``repair_campaign`` 1 to 4, 1,260 maps each
+   * - ``repair_campaign`` 1 to 4, at least 1,260 maps each
      - 70 to 73 each, 284 in all
      - 95 to 99 each, 389 in all
-   * - ``repair_campaign_serial`` 1 to 4, 100 maps each
+   * - ``repair_campaign_serial`` 1 to 4, at least 100 maps each
      - not run
      - 90 to 94 each, 365 in all
 
-The serial memories add about 550 CPU seconds to ``make test``. The diagnosis campaign grows
+Run one line after the other by hand, the serial memories add about 550 CPU seconds to
+``make test``. The diagnosis campaign grows
 most, because a serial group repeats every step for each bit position of its widest memory.
 
 Invariants
@@ -1293,10 +1294,10 @@ In CI
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
 ``make formal`` and ``make mutants`` through their block targets (see Check runner), for the
-memory BIST and for the logic BIST subsystem. Their figures come from two whole ``.ci/run``\ s
-of the current RTL and scripts on clean clones with empty home folders, run side by side, one
-pinned to two cores and one on the other six, both of which passed (see Check times in the
-README). Only documents changed after the commit they ran on. The logic BIST subsystem has no
+memory BIST and for the logic BIST subsystem. Their figures come from the last whole
+``.ci/run`` of the current RTL and tests on a clean clone with an empty home folder, on eight
+cores, which passed (see Check times in the README). Only documents changed after the commit
+it ran on. The last runs on two cores were made on an earlier state of the tests. The logic BIST subsystem has no
 coverage or formal target yet.
 
 By hand only
@@ -1306,8 +1307,8 @@ These checks run outside CI, because they take hours or a machine of their own:
 
 * ``make synth`` at full size. It has finished twice on the RTL of version 1.0, with the same
   figures, the second time after 39 minutes in Yosys. Its timing is before placement and at
-  the slow corner only. It has not been run on the RTL with the stop-outcome and serial spare
-  rules.
+  the slow corner only. No run on the RTL with the stop-outcome and serial spare rules has
+  finished.
 * ``make synth-lbist``, once on the current logic BIST RTL, with the clocks declared at the
   ports only (no generated clocks at the codec clock mux and the ``cut_clk`` outputs).
 * ``make synth-pnr``, on the layout build.
@@ -1346,5 +1347,5 @@ The following is not run by any target or by hand:
 * Simulation of the full-size netlist. Both netlist checks run on the layout build only.
 * Proofs at full size. Every proof runs at the small size that its table row gives, and two
   of the properties are proved only to a bound.
-* An equivalence proof of the two waived mutants.
+* An equivalence proof of mutant row 6 (row 11 has one, run by hand).
 * A mutant against any test other than the one its row names.

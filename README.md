@@ -146,7 +146,7 @@ in the Known issues page with their best figures.
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
 | line and branch coverage | 90% each | 96.3% of lines (2,824 of 2,932), 94.4% of branches (1,138 of 1,206) of the memory BIST's `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 91 of 91 | `make coverage` |
-| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 174 CPU s in all | `make formal` |
+| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 138 CPU s in all | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent: row 11 proved with eqy (unbounded, `python3 scripts/mutant_equiv.py 11`, outside CI), row 6 by its written argument | `make mutants` (`mutants-mbist`) |
 | register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
