@@ -46,22 +46,21 @@ Design
        ``repair_campaign_serial`` (seeds 1 to 4) meet no such case, and both tests fail on
        one.
    * - Size of the block
-     - At full size the current RTL synthesizes to 1,032,052 cells and 111,473 flops
+     - At full size the current RTL synthesizes to 1,055,036 cells and 112,570 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
-       flops are about 1% and the cells 2.6 times over the budget. The units are
-       ``rl_ora`` 485,046 cells (50,993 flops), ``rl_bira`` 170,433 (23,124), ``rl_repair``
-       125,481 (8,893), the 64 collars 104,870 (14,712), ``rl_sched`` 73,872 (7,497),
-       ``rl_seq`` 41,956 (2,688) and ``rl_access`` 30,388 (3,564). Before the lane and
+       flops are about 2% and the cells 2.6 times over the budget. The units are
+       ``rl_ora`` 488,418 cells (51,187 flops), ``rl_bira`` 180,310 (23,189), ``rl_repair``
+       125,662 (8,893), the 64 collars 104,689 (14,712), ``rl_sched`` 81,879 (8,201),
+       ``rl_seq`` 43,023 (2,784) and ``rl_access`` 31,049 (3,602). Before the lane and
        collar rework ``make synth`` gave 1,986,153 cells and 188,163 flops, with 125,513
        flops in the lanes and about 11,000 cells per collar. The lanes now keep 8 rows at
        their own width, shared by the queue and the retest counts, and a 144-bit lane is
-       about 13,200 cells and 1,478 flops. Most of the remaining cells are logic, not
-       storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,039
-       cells for 2,417 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
-       No further area work was done after this figure. The rules for verdicts after a stop
-       and for serial spare evidence came later and add about 1,050 flops, most of them
-       eleven per scheduler lane. That count is taken from the RTL by hand, because no
-       ``make synth`` of that RTL has finished.
+       about 13,300 cells and 1,478 flops. Most of the remaining cells are logic, not
+       storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,747
+       cells for 2,419 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
+       No area work was done after the lane rework. The RTL changes since version 1.0, most
+       of them the rules for verdicts after a stop and for serial spare evidence, added 1,097
+       flops and 22,984 cells (1,032,052 cells and 111,473 flops in version 1.0).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 69,210 ASAP7 cells and 9,165 flops with the unit hierarchy
@@ -191,10 +190,10 @@ Checks not yet run or not yet passing
        outside CI. Row 6 (the reset value of a group flag that is never read) is waived by
        its written argument only, not by an eqy or mcy proof.
    * - Full-size timing before placement only
-     - ``make synth`` was run twice on the RTL of version 1.0, outside CI, with the same
-       figures (189 minutes in Yosys the first time, 39 the second). At the slow corner its OpenSTA step gives +287.1 ps
-       worst setup slack and 0 ps total negative slack at 425 MHz, the worst paths between
-       the CRC registers of the eFuse image builder. That figure has no wire load and no
+     - ``make synth`` runs outside CI (46 minutes in Yosys on the current RTL). At the slow
+       corner its OpenSTA step gives +374.3 ps worst setup slack and 0 ps total negative
+       slack at 425 MHz, the worst core-clock paths ending at the CRC registers of the eFuse
+       image builder. That figure has no wire load and no
        clock tree, and it leaves out every path from the reset synchronizer or through the
        unit-reset and soft-reset nets, because those nets reach every reset flop unbuffered
        until placement. The full-size design is never placed, so hold, the fast corner and

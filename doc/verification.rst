@@ -1305,10 +1305,8 @@ By hand only
 
 These checks run outside CI, because they take hours or a machine of their own:
 
-* ``make synth`` at full size. It has finished twice on the RTL of version 1.0, with the same
-  figures, the second time after 39 minutes in Yosys. Its timing is before placement and at
-  the slow corner only. No run on the RTL with the stop-outcome and serial spare rules has
-  finished.
+* ``make synth`` at full size, last run on the current RTL (46 minutes in Yosys). Its timing
+  is before placement and at the slow corner only.
 * ``make synth-lbist``, once on the current logic BIST RTL, with the clocks declared at the
   ports only (no generated clocks at the codec clock mux and the ``cut_clk`` outputs).
 * ``make synth-pnr``, on the layout build.

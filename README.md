@@ -126,13 +126,8 @@ You can run a single test with
 The figures of `make test`, `make coverage`, `make formal`, `make mutants`, `make lint` and
 `make elab` come from the whole `.ci/run` of the current RTL and scripts on a clean clone with
 an empty home folder, on eight cores (see Check times). Those of `make synth-pnr` and `make pnr`
-come from their last runs, made by hand on the current RTL, and those of `make synth` from two
-runs by hand on the RTL of version 1.0, with the same result. Since version 1.0, `rl_bira_pivot`,
-`rl_ora_arb`, `rl_ora_store` and `rl_ora_log` were changed for simulation speed, each change
-proved equivalent to the code before it (see Simulation speed in the Verification page), and
-the stop-outcome and serial spare rules changed `rl_access`, `rl_ora` and `rl_bira` (about
-1,050 flops, counted from the RTL by hand, not by `make synth`). Targets not yet met are listed
-in the Known issues page with their best figures.
+and `make synth` come from their last runs, made by hand on the current RTL. Targets not yet
+met are listed in the Known issues page with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
@@ -152,9 +147,9 @@ in the Known issues page with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | on eight cores the targets of the whole run took 1,039 s (17.3 minutes) with 6,718 CPU s, of which the memory BIST's checks took 5,084 and the logic BIST subsystem's 1,631, with a full-size synthesis running beside it at low priority. The last run on two cores (`taskset -c 0,1`) passed in 3,055 s (50.9 minutes) with 6,018 CPU s, on an earlier state of the tests (see Check times); the current tests were not run on two cores | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,032,052 cells and 111,473 flops on the RTL of version 1.0 (per unit under Synthesis and layout). Timing met: +287.1 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
-| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,099 to 2,123 cells and 214 flops, the 64 collars 104,870 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
-| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 443. The 64 lanes of the default table hold 43,384 flops in 362,507 cells (125,513 flops before) | `make synth` |
+| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,055,036 cells and 112,570 flops (per unit under Synthesis and layout). Timing met: +374.3 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
+| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,082 to 2,090 cells and 214 flops, the 64 collars 104,689 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
+| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 451. The 64 lanes of the default table hold 43,576 flops in 364,533 cells (125,513 flops before) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 69,210 cells and 9,165 flops (`rl_ora` 17,217, `rl_bira` 17,217, `rl_access` 13,108, `rl_repair` 8,766, `rl_sched` 5,470, collars 4,891, `rl_seq` 2,531), +453.3 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,767 cells and 3 macros) core clock +912.1 and +15.7 ps, TCK +5,947.7 and +20.8 ps; `rl_ora` (16,269 cells) +545.1 and +20.9 ps; `rl_bira` (15,947 cells) +619.5 and +16.3 ps; `rl_access` (13,541 cells) core clock +559.3 and +14.7 ps, TCK +2,857.9 and +37.9 ps, TCK handshake payload bounds (setup, WC and BC) request +2,122.9 and +2,247.0 ps, result +9,777.3 and +9,898.2 ps; `rl_repair` (8,803 cells) +212.7 and +18.8 ps. Paths between parts are not timed | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) on the 69,210-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
@@ -201,21 +196,22 @@ target differ between runs because the targets of a run share its cores.
 
 | unit | cells | flops | area um^2 |
 | --- | --- | --- | --- |
-| `rl_ora` | 485,046 | 50,993 | 59,258.0 |
-| `rl_bira` | 170,433 | 23,124 | 22,480.8 |
-| `rl_repair` | 125,481 | 8,893 | 14,206.6 |
-| collars (64) | 104,870 | 14,712 | 13,168.8 |
-| `rl_sched` | 73,872 | 7,497 | 9,533.0 |
-| `rl_seq` | 41,956 | 2,688 | 4,519.0 |
-| `rl_access` | 30,388 | 3,564 | 3,774.5 |
-| total | 1,032,052 | 111,473 | 126,941.7 |
+| `rl_ora` | 488,418 | 51,187 | 59,657.1 |
+| `rl_bira` | 180,310 | 23,189 | 23,072.6 |
+| `rl_repair` | 125,662 | 8,893 | 14,161.1 |
+| collars (64) | 104,689 | 14,712 | 13,148.7 |
+| `rl_sched` | 81,879 | 8,201 | 10,568.5 |
+| `rl_seq` | 43,023 | 2,784 | 4,622.1 |
+| `rl_access` | 31,049 | 3,602 | 3,850.9 |
+| total | 1,055,036 | 112,570 | 129,081.9 |
 
 OpenSTA at the slow corner, before placement and with the reset paths left to the layout,
-gives +287.1 ps worst setup slack and 0 ps total negative slack at 425 MHz. The worst paths
-run between the CRC registers of the eFuse image builder (`u_repair/u_image`).
+gives +374.3 ps worst setup slack and 0 ps total negative slack at 425 MHz. The worst
+core-clock paths end at the CRC registers of the eFuse image builder (`u_repair/u_image`).
+Yosys took 46 minutes.
 
-A 144-bit comparator lane is about 13,200 cells and 1,478 flops, and the fail arbiter
-(`rl_ora_arb`) 98,039 cells and 2,417 flops.
+A 144-bit comparator lane is about 13,300 cells and 1,478 flops, and the fail arbiter
+(`rl_ora_arb`) 98,747 cells and 2,419 flops.
 
 The layout build (`syn/rl_pnr_top.sv`) wraps `rl_top` with three ASAP7 fakeram macros behind
 real collars, with one slot, a 4-entry fail log and 4 microcode elements. It synthesizes to
