@@ -54,7 +54,6 @@ module rl_ora_queue_formal
   logic result_valid;
   logic result_fail;
   logic mem_fail;
-  logic mem_suspect;
   logic lane_hold;
   logic lane_idle;
   logic available;
@@ -120,7 +119,6 @@ module rl_ora_queue_formal
       .result_valid(result_valid),
       .result_fail(result_fail),
       .mem_fail(mem_fail),
-      .mem_suspect(mem_suspect),
       .lane_hold(lane_hold),
       .lane_idle(lane_idle),
       .available(available),

@@ -501,11 +501,11 @@ package tb_model_pkg;
   // of a good active spare flags it and moves its line. cell_read groups the cells of one
   // read, because a read with three or more failing bits never flags a spare column. A cell
   // that is not exact (a serial read located by the pass rule) on a good active spare column
-  // flags nothing and stays covered by that spare, and ambiguous then reports it.
+  // flags nothing and stays covered by that spare.
   function automatic bit analyse_spares(
       int cell_row[$], int cell_column[$], longint unsigned cell_read[$], bit cell_exact[$],
       bit row_en[2], int spare_row[2], bit column_en[2], int spare_column[2], bit flag_in[4],
-      output bit flag_out[4], output spare_word_t allocation, output bit ambiguous);
+      output bit flag_out[4], output spare_word_t allocation);
     int moved_rows[$];
     int moved_columns[$];
     int left_row[$];
@@ -518,7 +518,6 @@ package tb_model_pkg;
 
     flag_out   = flag_in;
     allocation = empty_spares();
-    ambiguous  = 1'b0;
 
     // Lines of flagged active spares that no good active spare serves
     for (int s = 0; s < 2; s++) begin
@@ -566,9 +565,7 @@ package tb_model_pkg;
       for (int s = 0; s < 2 && !covered && !wide_read; s++) begin
         if (column_en[s] && !flag_in[2+s] && spare_column[s] == cell_column[i]) begin
           covered = 1'b1;
-          if (i < cell_exact.size() && !cell_exact[i]) begin
-            ambiguous = 1'b1;
-          end else begin
+          if (!(i < cell_exact.size() && !cell_exact[i])) begin
             flag_out[2+s] = 1'b1;
             if (!holds(moved_columns, cell_column[i])) moved_columns.push_back(cell_column[i]);
           end
@@ -694,7 +691,6 @@ package tb_model_pkg;
     longint unsigned observations;
     bit tested[MODEL_MEM_MAX];
     bit failed[MODEL_MEM_MAX];
-    bit suspect_read[MODEL_MEM_MAX];
     int verdict[MODEL_MEM_MAX];
     longint unsigned group_cycles[MODEL_GROUPS];
     longint unsigned group_span[MODEL_GROUPS];
@@ -796,7 +792,6 @@ package tb_model_pkg;
         verdict[m] = VERDICT_NOT_TESTED;
         tested[m] = 1'b0;
         failed[m] = 1'b0;
-        suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
         spare_defect[m] = '{0, 0, 0, 0};
         for (int r = 0; r < POWER_ON_RUNS; r++) heal_before_run[r][m] = 1'b0;
@@ -825,7 +820,6 @@ package tb_model_pkg;
         verdict[m] = VERDICT_NOT_TESTED;
         tested[m] = 1'b0;
         failed[m] = 1'b0;
-        suspect_read[m] = 1'b0;
         serial_copy[m] = '0;
         analysed[m] = 1'b0;
       end
@@ -912,10 +906,7 @@ package tb_model_pkg;
       failed[fields.memory] = 1'b1;
 
       // Suspect serial reads stay out of the analysis
-      if (fields.suspect) begin
-        suspect_read[fields.memory] = 1'b1;
-        return;
-      end
+      if (fields.suspect) return;
       row = fields.address >> mux_log2[fields.memory];
       column = (fields.bit_index << mux_log2[fields.memory]) +
           (fields.address & ((1 << mux_log2[fields.memory]) - 1));
@@ -1350,7 +1341,6 @@ package tb_model_pkg;
         int previous_verdict;
         bit flags[4];
         bit covered;
-        bit ambiguous;
         cell_row[m].delete();
         cell_column[m].delete();
         cell_read[m].delete();
@@ -1378,7 +1368,6 @@ package tb_model_pkg;
         previous_verdict = verdict[m];
         tested[m] = 1'b1;
         failed[m] = 1'b0;
-        suspect_read[m] = 1'b0;
         if (states[m] == null) begin
           if (sram_state[m] != null) begin
             sram_state[m].refresh_faults();
@@ -1413,8 +1402,7 @@ package tb_model_pkg;
             state.spare_col,
             spare_defect[m],
             flags,
-            allocation[m],
-            ambiguous
+            allocation[m]
         );
         analysed[m] = 1'b1;
         located_row[m] = cell_row[m];
@@ -1430,7 +1418,8 @@ package tb_model_pkg;
           continue;
         end
         if (!covered) verdict[m] = VERDICT_UNREPAIRABLE;
-        else if (suspect_read[m] || ambiguous) verdict[m] = VERDICT_UNCONFIRMED;
+        // A located serial failure names the first faulty cell of its word only
+        else if (serial[m]) verdict[m] = VERDICT_UNCONFIRMED;
         else verdict[m] = VERDICT_REPAIRABLE;
         spare_defect[m] = flags;
       end
@@ -1896,7 +1885,6 @@ package tb_model_pkg;
         int waiting;
         bit memory_failed;
         bit flags[4];
-        bit ambiguous;
         spare_word_t unused;
         int rows[$];
         int columns[$];
@@ -1929,8 +1917,7 @@ package tb_model_pkg;
             run_spares[m].column,
             flags_before[m],
             flags,
-            unused,
-            ambiguous
+            unused
         ));
         spare_defect[m] = flags;
       end

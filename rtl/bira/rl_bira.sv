@@ -30,8 +30,6 @@ module rl_bira
   fail_event_t update_event;
   bira_state_t update_state;
   bira_state_t updated_state;
-  logic updated_doubted;
-  logic [NUM_MEM-1:0] unconfirmed;
 
   // End-of-group allocation
   logic [NUM_MEM-1:0] pending;
@@ -86,22 +84,8 @@ module rl_bira
   rl_bira_update u_update (
       .state_in (update_state),
       .event_in (update_event),
-      .state_out(updated_state),
-      .doubted  (updated_doubted)
+      .state_out(updated_state)
   );
-
-  // Remember doubtful failures on active spare columns, per run
-  always_ff @(posedge clk) begin
-    for (int mem = 0; mem < NUM_MEM; mem++) begin
-      if (!rst_n || (bira.run_start && bira.run_lanes[mem])) begin
-        unconfirmed[mem] <= 1'b0;
-      end else if (update_valid && updated_doubted && (update_memory == INDEX_W'(mem))) begin
-        unconfirmed[mem] <= 1'b1;
-      end
-    end
-  end
-
-  assign bira.unconfirmed = unconfirmed;
 
   // Write back the state
   always_ff @(posedge clk) begin

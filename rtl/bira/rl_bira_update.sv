@@ -9,8 +9,7 @@ module rl_bira_update
     // The memory number is decoded by the caller
     input  fail_event_t event_in,
     /* verilator lint_on UNUSEDSIGNAL */
-    output bira_state_t state_out,
-    output logic        doubted
+    output bira_state_t state_out
 );
 
   logic wide;
@@ -269,9 +268,5 @@ module rl_bira_update
   end
 
   assign state_out = next;
-
-  // A doubtful failure on an active column that no active spare row takes leaves the repair
-  // unconfirmed
-  assign doubted   = (|col_doubted) && !(|row_bad_hit) && !(|row_active_hit);
 
 endmodule

@@ -3,7 +3,8 @@
 module rl_verdict
   import rl_pkg::*;
 #(
-    parameter int NUM_MEM  = DEFAULT_NUM_MEM,
+    parameter int NUM_MEM = DEFAULT_NUM_MEM,
+    parameter mem_cfg_t [NUM_MEM-1:0] MEM_TABLE = DEFAULT_MEM_TABLE[NUM_MEM-1:0],
     parameter bit HAS_BIRA = BUILD_HAS_BIRA
 ) (
     input logic clk,
@@ -12,7 +13,6 @@ module rl_verdict
     input logic [NUM_MEM-1:0] lane_tested,
     input logic [NUM_MEM-1:0] lane_incomplete,
     input logic [NUM_MEM-1:0] mem_fail,
-    input logic [NUM_MEM-1:0] mem_suspect,
     rl_bira_if.verdict bira,
     output verdict_e [NUM_MEM-1:0] verdict
 );
@@ -56,10 +56,9 @@ module rl_verdict
       end else if (HAS_BIRA && bira.analyzed[mem] && !bira.repairable[mem]) begin
         verdict_next[mem] = VERDICT_UNREPAIRABLE;
       end else if (HAS_BIRA && bira.analyzed[mem]) begin
-        // The analysis never saw the suspect reads of a serial memory, and cannot trust a
-        // failure of doubtful bit on an active spare column
-        verdict_next[mem] = (mem_suspect[mem] || bira.unconfirmed[mem]) ? VERDICT_UNCONFIRMED :
-            VERDICT_REPAIRABLE;
+        // A located serial failure names the first faulty cell of its word, not the last, so
+        // a failing serial memory is repairable only once a confirmation run passes
+        verdict_next[mem] = MEM_TABLE[mem].serial ? VERDICT_UNCONFIRMED : VERDICT_REPAIRABLE;
       end else begin
         // A failing memory reads as FAIL until its analysis ends
         verdict_next[mem] = VERDICT_FAIL;

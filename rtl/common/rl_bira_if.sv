@@ -24,13 +24,12 @@ interface rl_bira_if #(
   repair_t [NUM_MEM-1:0] allocation;
   logic [NUM_MEM-1:0] analyzed;
   logic [NUM_MEM-1:0] repairable;
-  logic [NUM_MEM-1:0] unconfirmed;
 
   modport sched(output run_start, run_lanes, group_end, end_lanes, input busy);
   modport bira(
       input run_start, run_lanes, group_end, end_lanes, in_use, in_defect,
-      output busy, allocation, analyzed, repairable, unconfirmed, defective
+      output busy, allocation, analyzed, repairable, defective
   );
   modport repair(output in_use, in_defect, input allocation, analyzed, repairable, defective);
-  modport verdict(input run_start, run_lanes, analyzed, repairable, unconfirmed);
+  modport verdict(input run_start, run_lanes, analyzed, repairable);
 endinterface

@@ -21,7 +21,6 @@ interface rl_log_if #(
   logic [DROP_COUNT_W-1:0] dropped;
   logic overflow;
   logic [NUM_MEM-1:0] mem_fail;
-  logic [NUM_MEM-1:0] mem_suspect;
 
   modport access (
       output clear, stream_enable, hold_timeout, pop,
@@ -29,6 +28,6 @@ interface rl_log_if #(
   );
   modport ora(
       input clear, stream_enable, hold_timeout, pop,
-      output head_valid, head, count, dropped, overflow, mem_fail, mem_suspect
+      output head_valid, head, count, dropped, overflow, mem_fail
   );
 endinterface

@@ -129,7 +129,6 @@ module rl_ora
         .result_valid(result.result_valid[mem]),
         .result_fail(result.result_fail[mem]),
         .mem_fail(log.mem_fail[mem]),
-        .mem_suspect(log.mem_suspect[mem]),
         .lane_hold(result.lane_hold[mem]),
         .lane_idle(result.lane_idle[mem]),
         .available(available[mem]),

@@ -43,7 +43,6 @@ module rl_ora_compare
 
     // Flags and state
     output logic             mem_fail,
-    output logic             mem_suspect,
     output logic             busy,
     output logic [BIT_W-1:0] compare_fail_count
 );
@@ -192,17 +191,6 @@ module rl_ora_compare
       mem_fail <= 1'b1;
     end else if (run_clear) begin
       mem_fail <= 1'b0;
-    end
-  end
-
-  // Flag a memory that had a suspect read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_suspect <= 1'b0;
-    end else if (arrive_valid && mismatch_any && suspect) begin
-      mem_suspect <= 1'b1;
-    end else if (run_clear) begin
-      mem_suspect <= 1'b0;
     end
   end
 

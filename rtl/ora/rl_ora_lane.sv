@@ -29,7 +29,6 @@ module rl_ora_lane
     output logic result_valid,
     output logic result_fail,
     output logic mem_fail,
-    output logic mem_suspect,
     output logic lane_hold,
     output logic lane_idle,
 
@@ -92,7 +91,6 @@ module rl_ora_lane
       .cmp_retest(cmp_retest),
       .cmp_second(cmp_second),
       .mem_fail(mem_fail),
-      .mem_suspect(mem_suspect),
       .busy(compare_busy),
       .compare_fail_count(compare_fail_count)
   );

@@ -250,14 +250,14 @@ module rl_top
     assign bira_bus.allocation = '0;
     assign bira_bus.analyzed = '0;
     assign bira_bus.repairable = '0;
-    assign bira_bus.unconfirmed = '0;
     assign bira_bus.defective = '0;
   end
 
   // Per-memory verdicts
   rl_verdict #(
-      .NUM_MEM (NUM_MEM),
-      .HAS_BIRA(HAS_BIRA)
+      .NUM_MEM  (NUM_MEM),
+      .MEM_TABLE(MEM_TABLE),
+      .HAS_BIRA (HAS_BIRA)
   ) u_verdict (
       .clk(clk),
       .rst_n(unit_rst_n),
@@ -265,7 +265,6 @@ module rl_top
       .lane_tested(lane_tested),
       .lane_incomplete(lane_incomplete),
       .mem_fail(log_bus.mem_fail),
-      .mem_suspect(log_bus.mem_suspect),
       .bira(bira_bus.verdict),
       .verdict(verdict)
   );

@@ -1768,14 +1768,12 @@ module tb_rl_regs;
     log.dropped = '0;
     log.overflow = 1'b0;
     log.mem_fail = '0;
-    log.mem_suspect = '0;
     lean_log.head_valid = 1'b0;
     lean_log.head = '0;
     lean_log.count = '0;
     lean_log.dropped = '0;
     lean_log.overflow = 1'b0;
     lean_log.mem_fail = '0;
-    lean_log.mem_suspect = '0;
     tap.assert_trst();
     $display("tb_rl_regs: header constants against rl_access, %0d and %0d memories", NUM_MEM,
              LEAN_NUM_MEM);
