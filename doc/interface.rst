@@ -1040,10 +1040,15 @@ cell again, and a retest result takes the located bit and the suspect flag of th
 repeats. Pause operations do not affect passes.
 
 Located reads go to the redundancy analysis as events. Suspect reads are logged but send no
-event. The pass/fail flag of a memory is set by every failing read, located or suspect. A
-memory with at least one suspect read in a run gets the verdict repairable unconfirmed (6)
-instead of repairable, because the analysis has not seen every failing cell (see Redundancy
-analysis and verdicts).
+event. The pass/fail flag of a memory is set by every failing read, located or suspect.
+
+A located read names the first faulty cell that its pass reaches, not every faulty cell of
+its word. The other cells of the word can fail as suspect reads or fail no read at all (see
+the limits below), so the failures of a run never show that the analysis has seen every
+faulty cell of a serial memory. A serial memory that fails in a run therefore never gets
+the verdict repairable (2) from that run. When the analysis covers its located failures, it
+gets repairable unconfirmed (6), and only a confirmation run that it passes makes it
+repairable (see Redundancy analysis and verdicts).
 
 A located read is exact when the cell that it observes holds a content written straight from
 serial-in, which has passed through no other cell. Two kinds of read are exact:
@@ -1304,9 +1309,8 @@ location). An exact failure on an active spare column marks that spare defective
 parallel memory. Any other failure on an active spare column that no active spare row
 covers may come from a defective spare or from a fault that the pass rule located at the
 wrong bit, and the block cannot tell which. Such a failure marks no spare and allocates
-nothing. It counts as covered by that spare column, which stays in the allocation, and it
-gives the memory the verdict repairable unconfirmed (6) unless the memory is unrepairable.
-It therefore never sets a defective flag, in ``SPARE_DEFECT`` or in a merged image.
+nothing. It counts as covered by that spare column, which stays in the allocation. It
+therefore never sets a defective flag, in ``SPARE_DEFECT`` or in a merged image.
 
 Because exact reads name only bit 0 and bit W-1, a run can flag a spare column of a serial
 memory only when it replaces a physical column of one of those two bits. A defective spare
@@ -1332,9 +1336,10 @@ on any failure can therefore carry flags on good spares, and every load of it se
      - No compare failed
    * - 2
      - repairable
-     - Failures found, and the allocation covers them all. In a confirmation run of the
-       power-on sequence, also a memory that passes after the verdict repairable or
-       repairable unconfirmed
+     - Failures found on a parallel memory, and the allocation covers them all. In a
+       confirmation run of the power-on sequence, also a memory that passes after the
+       verdict repairable or repairable unconfirmed, which is the only way a serial memory
+       gets this verdict
    * - 3
      - unrepairable
      - Failures found that the spares cannot cover
@@ -1347,10 +1352,9 @@ on any failure can therefore carry flags on good spares, and every load of it se
      - Failures found, and rl_bira is not built
    * - 6
      - repairable unconfirmed
-     - Serial memories only. The allocation covers every located failure, but the memory
-       also had suspect reads, which the analysis does not see (see Fault location), or a
-       failure on an active spare column whose read was not exact (see Defective spares on
-       serial memories). The power-on sequence runs such memories again (see Power-on
+     - Serial memories only. Failures found, and the allocation covers every located
+       failure, but the run cannot show that the memory has no other faulty cell (see
+       Fault location). The power-on sequence runs such memories again (see Power-on
        sequence)
 
 The verdict of a memory is replaced by each run that includes it. While the analysis of a
@@ -1536,10 +1540,11 @@ budget), step 2 runs nothing and posts that rejection code as its status.
 Confirmation rounds
 ~~~~~~~~~~~~~~~~~~~
 
-A single stuck cell in a serial memory gives the verdict repairable unconfirmed (6),
-because the later positions of its locating pass are suspect (see Fault location). The
-sequence confirms such repairs itself, in at most two rounds (``POWER_ON_ROUNDS``). A
-round is decided when the step before it has posted its record:
+Every serial memory that fails in a run and whose located failures the analysis covers gets
+the verdict repairable unconfirmed (6), because a located failure can hide other faulty
+cells of its word (see Fault location). The sequence confirms such repairs itself, in at
+most two rounds (``POWER_ON_ROUNDS``). A round is decided when the step before it has posted
+its record:
 
 * When some memory has verdict 6 at that moment, the run of the round tests every group
   that holds an enabled lane whose memory has verdict 6, and no other group. The apply of
@@ -1550,8 +1555,9 @@ round is decided when the step before it has posted its record:
 A confirmation run replaces the verdicts of the memories of its groups as any run does. Its
 analysis starts from the spares now active in the collars, as in any later run, so a failure
 on an active spare is handled by the rules of Defective spares, those of Defective spares on
-serial memories included. The one difference is the verdict of a memory that passes. It
-reads repairable (2) when its verdict before the run was repairable or repairable
+serial memories included. A serial memory that fails again reads repairable unconfirmed or
+unrepairable, as after any run. The one difference is the verdict of a memory that passes.
+It reads repairable (2) when its verdict before the run was repairable or repairable
 unconfirmed, unrepairable (3) when it was unrepairable, because the cells that made it
 unrepairable need not fail again, and pass (1) when it was pass.
 
@@ -1560,10 +1566,13 @@ a good bit (see Fault location) and the analysis puts a spare column on that bit
 fails again in the round that follows, on the line of that spare. Its reads are not exact,
 so the spare is not flagged and stays in the allocation, and the memory reads repairable
 unconfirmed (6) again. Such a memory is run in both rounds and still reads repairable
-unconfirmed at ``done``, with no defective flag in the merged image. When several covers fit
-the located cells (see Redundancy analysis and verdicts), the cover taken decides whether
-round 1 already passes, so the number of rounds that run, their records and the spares at
-``done`` can differ for the same faults.
+unconfirmed at ``done``, with no defective flag in the merged image. A cell that a
+stuck-at-1 cell above it hides fails only once a spare replaces the stuck-at-1 cell, so a
+round can find failures that the run before it did not show, and a memory with more such
+layers of hidden cells than rounds left reads repairable unconfirmed at ``done``. When
+several covers fit the located cells (see Redundancy analysis and verdicts), the cover taken
+decides whether round 1 already passes, so the number of rounds that run, their records and
+the spares at ``done`` can differ for the same faults.
 
 At ``done``, the first of these rules that matches gives the verdict of a memory:
 

@@ -19,32 +19,18 @@ Design
      - The serial location rule locates one faulty cell per word (see Fault location in the
        specification). Two faulty bits in one word, intra-word coupling faults and
        intermittent cells can leave failures that the analysis does not see, or locate a
-       good bit. A memory with any suspect read therefore gets the verdict repairable
-       unconfirmed (6), and almost every failing serial memory gets it, because the later
-       positions of a locating pass are suspect. The power-on sequence confirms such
-       repairs itself in two rounds of a rerun and a merged apply (see Power-on sequence in
-       the specification), so a single stuck cell and two faulty bits in one word end
-       repairable at ``done``. A memory that needs a third round, or that a run started by
-       software leaves unconfirmed, still needs its group run again after the merged apply.
+       good bit, and a stuck-at-1 cell can hide a stuck-at-0 cell below it. Every failing
+       serial memory whose located failures are covered therefore gets the verdict
+       repairable unconfirmed (6), and only a confirmation run that passes makes it
+       repairable. The power-on sequence confirms such repairs itself in two rounds of a
+       rerun and a merged apply (see Power-on sequence in the specification), so a single
+       stuck cell and two faulty bits in one word end repairable at ``done``. A memory that
+       needs a third round, or that a run started by software leaves unconfirmed, still
+       needs its group run again after the merged apply.
        ``poweron_confirm``, ``poweron_serial_stuck`` and ``poweron_two_bits`` test the
        rounds with one stuck cell and with two faulty bits in one word, and
        ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
        ``done``.
-   * - A serial memory can read repairable without a cover
-     - A stuck-at-0 cell below a stuck-at-1 cell of the same word can fail no read while the
-       stuck-at-1 cell is in place (see Fault location in the specification), so the analysis
-       can cover every failure it sees while no cover exists. Memory 63 of ``many`` (16 words
-       of 8 bits) with row 6 stuck at 0, columns 7 and 2 stuck at 1, cell (8,7) stuck at 1
-       and cells (1,6), (7,3), (2,3) and (9,1) stuck at 0, and no fuse spare, reads
-       repairable unconfirmed after March C-. After a merged apply, which takes column 2, the
-       next March C- gives repairable, although no two spare rows and two spare columns cover
-       these cells, and only a further apply and run give unrepairable. The power-on sequence
-       reruns only memories with the verdict repairable unconfirmed, so it stops at such a
-       repairable verdict. Under DiagRSMarch the same cells give unrepairable after the first
-       merged apply. The case was found by a campaign schedule with more serial maps and run
-       again by hand (not a make target). The serial maps of ``repair_campaign`` and
-       ``repair_campaign_serial`` (seeds 1 to 4) meet no such case, and both tests fail on
-       one.
    * - Size of the block
      - At full size the current RTL synthesizes to 1,055,036 cells and 112,570 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the

@@ -47,7 +47,8 @@ listed in the Known issues page.
 - Serial fault location: the built-in programs alternate the shift direction on serial
   groups, and a failing serial read is located from a pass opposite to the last write, so a
   stuck cell is logged and repaired at its own bit. Reads that cannot be located are logged
-  as suspect, kept from the analysis, and make the verdict repairable unconfirmed.
+  as suspect and kept from the analysis. A failing serial memory whose located failures are
+  covered reads repairable unconfirmed until a confirmation run passes.
 - Retest of failing reads with stable, intermittent and retest-only classes.
 - A 64-entry fail log that merges identical failures, counts every dropped observation, drains
   to a record stream or through per-source holding registers, and can hold the groups when full.
