@@ -220,8 +220,8 @@ cells in a behavioural memory, and worked the cases below through the rule.
        the higher bit of each pair is located, so the analysis saw four cells and called a
        memory repairable that needs eight spare columns.
      - high
-     - A memory with suspect reads gets the verdict repairable unconfirmed (6) instead of
-       repairable. The limits of the rule are stated.
+     - A failing serial memory gets the verdict repairable unconfirmed (6), never
+       repairable, from its run. The limits of the rule are stated.
      - ``serial_two_faults``
    * - L3
      - One stuck cell of a 16-bit serial memory under March C- gave 48 distinct records at
@@ -234,8 +234,8 @@ cells in a behavioural memory, and worked the cases below through the rule.
    * - L4
      - Intra-word coupling faults and intermittent cells located a good bit in many cases.
      - medium
-     - Stated as limits of the rule. Such memories have suspect reads, so their verdict is
-       repairable unconfirmed.
+     - Stated as limits of the rule. A failing serial memory reads repairable unconfirmed
+       until a confirmation run passes.
      - ``serial_coupling``, ``serial_intermittent``
    * - L5
      - A deceptive read-destructive cell inside the word fails on its first read, because

@@ -1042,14 +1042,6 @@ repeats. Pause operations do not affect passes.
 Located reads go to the redundancy analysis as events. Suspect reads are logged but send no
 event. The pass/fail flag of a memory is set by every failing read, located or suspect.
 
-A located read names the first faulty cell that its pass reaches, not every faulty cell of
-its word. The other cells of the word can fail as suspect reads or fail no read at all (see
-the limits below), so the failures of a run never show that the analysis has seen every
-faulty cell of a serial memory. A serial memory that fails in a run therefore never gets
-the verdict repairable (2) from that run. When the analysis covers its located failures, it
-gets repairable unconfirmed (6), and only a confirmation run that it passes makes it
-repairable (see Redundancy analysis and verdicts).
-
 A located read is exact when the cell that it observes holds a content written straight from
 serial-in, which has passed through no other cell. Two kinds of read are exact:
 
@@ -1095,9 +1087,13 @@ stuck-at cell or a transition fault whose cell ends at the wrong value. It has t
   failing read is suspect, and the analysis sees no event for faults elsewhere in the word.
   Pass/fail is still exact.
 
-When a run that you started leaves a memory with the verdict repairable unconfirmed, you
-should apply the merged repair and run its group again. The power-on sequence runs that
-confirmation itself (see Power-on sequence).
+Because a located read names only the first faulty cell that its pass reaches, a run cannot
+show that the analysis has seen every faulty cell of a serial memory. A failing serial memory
+whose located failures the analysis covers therefore reads repairable unconfirmed (6), not
+repairable (see Redundancy analysis and verdicts). When a run that you started leaves a
+memory with that verdict, you should apply the merged repair and run its group again. A
+memory that passes that run reads pass (1). Only a confirmation run of the power-on sequence
+gives a memory that passes the verdict repairable (see Power-on sequence).
 
 Groups and power tokens
 -----------------------
@@ -1540,11 +1536,9 @@ budget), step 2 runs nothing and posts that rejection code as its status.
 Confirmation rounds
 ~~~~~~~~~~~~~~~~~~~
 
-Every serial memory that fails in a run and whose located failures the analysis covers gets
-the verdict repairable unconfirmed (6), because a located failure can hide other faulty
-cells of its word (see Fault location). The sequence confirms such repairs itself, in at
-most two rounds (``POWER_ON_ROUNDS``). A round is decided when the step before it has posted
-its record:
+The sequence confirms the repairs of memories with the verdict repairable unconfirmed (6)
+itself, in at most two rounds (``POWER_ON_ROUNDS``). A round is decided when the step before
+it has posted its record:
 
 * When some memory has verdict 6 at that moment, the run of the round tests every group
   that holds an enabled lane whose memory has verdict 6, and no other group. The apply of
@@ -1555,9 +1549,8 @@ its record:
 A confirmation run replaces the verdicts of the memories of its groups as any run does. Its
 analysis starts from the spares now active in the collars, as in any later run, so a failure
 on an active spare is handled by the rules of Defective spares, those of Defective spares on
-serial memories included. A serial memory that fails again reads repairable unconfirmed or
-unrepairable, as after any run. The one difference is the verdict of a memory that passes.
-It reads repairable (2) when its verdict before the run was repairable or repairable
+serial memories included. The one difference is the verdict of a memory that passes. It
+reads repairable (2) when its verdict before the run was repairable or repairable
 unconfirmed, unrepairable (3) when it was unrepairable, because the cells that made it
 unrepairable need not fail again, and pass (1) when it was pass.
 
@@ -1566,13 +1559,13 @@ a good bit (see Fault location) and the analysis puts a spare column on that bit
 fails again in the round that follows, on the line of that spare. Its reads are not exact,
 so the spare is not flagged and stays in the allocation, and the memory reads repairable
 unconfirmed (6) again. Such a memory is run in both rounds and still reads repairable
-unconfirmed at ``done``, with no defective flag in the merged image. A cell that a
-stuck-at-1 cell above it hides fails only once a spare replaces the stuck-at-1 cell, so a
-round can find failures that the run before it did not show, and a memory with more such
-layers of hidden cells than rounds left reads repairable unconfirmed at ``done``. When
-several covers fit the located cells (see Redundancy analysis and verdicts), the cover taken
-decides whether round 1 already passes, so the number of rounds that run, their records and
-the spares at ``done`` can differ for the same faults.
+unconfirmed at ``done``, with no defective flag in the merged image. A stuck-at-0 cell below
+a stuck-at-1 cell of its word fails only once a spare column replaces the stuck-at-1 cell,
+so a round can find failures that the run before it did not show. A memory whose hidden
+cells need more rounds than are left reads repairable unconfirmed or unrepairable at
+``done``. When several covers fit the located cells (see Redundancy analysis and verdicts),
+the cover taken decides whether round 1 already passes, so the number of rounds that run,
+their records and the spares at ``done`` can differ for the same faults.
 
 At ``done``, the first of these rules that matches gives the verdict of a memory:
 
@@ -1593,8 +1586,8 @@ At ``done``, the first of these rules that matches gives the verdict of a memory
 
 A memory that still reads repairable unconfirmed (6) at ``done`` has the allocation of its
 last run applied by the apply that followed that run, unless that apply was aborted (see
-eFuse image and repair). That allocation has not been confirmed, and you confirm it by
-running its group again, as after any run.
+eFuse image and repair). That allocation has not been confirmed (see Fault location for the
+run that you start to confirm it).
 
 Queue and completion-status entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -19,14 +19,15 @@ Design
      - The serial location rule locates one faulty cell per word (see Fault location in the
        specification). Two faulty bits in one word, intra-word coupling faults and
        intermittent cells can leave failures that the analysis does not see, or locate a
-       good bit, and a stuck-at-1 cell can hide a stuck-at-0 cell below it. Every failing
-       serial memory whose located failures are covered therefore gets the verdict
-       repairable unconfirmed (6), and only a confirmation run that passes makes it
-       repairable. The power-on sequence confirms such repairs itself in two rounds of a
+       good bit, and a stuck-at-1 cell can hide a stuck-at-0 cell below it. A failing
+       serial memory therefore reads repairable unconfirmed (6) until a confirmation run of
+       the power-on sequence passes (see Redundancy analysis and verdicts in the
+       specification). The power-on sequence confirms such repairs itself in two rounds of a
        rerun and a merged apply (see Power-on sequence in the specification), so a single
-       stuck cell and two faulty bits in one word end repairable at ``done``. A memory that
-       needs a third round, or that a run started by software leaves unconfirmed, still
-       needs its group run again after the merged apply.
+       stuck cell and two faulty bits in one word end repairable at ``done``. After a run
+       started by software every failing serial memory needs a merged apply and a rerun of
+       its group, and reads pass (1) when that rerun passes. The same holds after ``done``
+       for a memory whose hidden cells need a third round.
        ``poweron_confirm``, ``poweron_serial_stuck`` and ``poweron_two_bits`` test the
        rounds with one stuck cell and with two faulty bits in one word, and
        ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
