@@ -485,12 +485,24 @@ Units and features
    * - Serial collar and fault location
      - ``serial_march``, ``serial_stuck_sweep``, ``serial_mid_word``, ``serial_two_faults``,
        ``serial_log_volume``, ``serial_coupling``, ``serial_intermittent``,
-       ``serial_same_direction``, ``serial_column_repair``, ``serial_parallel_mix``
+       ``serial_same_direction``, ``serial_column_repair``, ``serial_parallel_mix``,
+       ``serial_masked_cover``
    * - Repair, eFuse image and defective spares
      - ``fuse_load``, ``apply_status``, ``autostart_merge``, ``repair_busy``,
        ``repair_abort``, ``repair_fuse_names``, ``defect_rerun``, ``defect_soft_reset``,
        ``defect_power_on``, ``defect_fuse_image``, ``poweron_confirm``,
-       ``poweron_confirm_wrong``
+       ``poweron_confirm_wrong``, ``poweron_serial_masked``
+
+``serial_masked_cover`` and ``poweron_serial_masked`` use two maps of one column slice of a
+serial memory of 8 bits and 8 rows, in which stuck-at-1 cells of bit 7 (and in the second map
+also of bit 2) hide stuck-at-0 cells below them, so that no allocation covers the memory.
+``serial_masked_cover`` gives memory 7 of ``default`` March C-, a merged apply and March C-
+again until the hidden cells fail, one slice per row of the test list. Every run must give
+repairable unconfirmed while the analysis covers its located failures and unrepairable once the
+hidden cells fail, never repairable, and every apply must take exactly the stuck columns.
+``poweron_serial_masked`` powers on with both maps on memory 8 of ``mixed``. Under DiagRSMarch
+both maps must read repairable unconfirmed after step 2 and unrepairable after round 1 and at
+``done``, with round 2 left out and the step records as the model predicts them.
 
 Checks
 ------

@@ -41,6 +41,7 @@ int unsigned dispatch_count = 0;
 `include "tb_concurrent_reset_tests.svh"
 `include "tb_campaign_tests.svh"
 `include "tb_poweron_confirm_tests.svh"
+`include "tb_serial_cover_tests.svh"
 `include "tb_poweron_smoke.svh"
 `include "tb_lane_stress_tests.svh"
 
