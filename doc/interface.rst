@@ -1353,9 +1353,12 @@ on any failure can therefore carry flags on good spares, and every load of it se
        Fault location). The power-on sequence runs such memories again (see Power-on
        sequence)
 
-The verdict of a memory is replaced by each run that includes it. While the analysis of a
-failing memory is still running, its verdict reads fail (5), and it changes to repairable,
-repairable unconfirmed or unrepairable before the run ends.
+The verdict of a memory is replaced by each run that includes it. Until the memory fails in
+the run, its verdict reads what a pass would give it: pass, or in a confirmation run of the
+power-on sequence the verdict of a memory that passes (see Confirmation rounds), which can
+be repairable. While the analysis of a failing memory is still running, its verdict reads
+fail (5), and it changes to repairable, repairable unconfirmed or unrepairable before the
+run ends. A verdict is therefore final only once the run's completion record is posted.
 
 Verdicts after a stop
 ~~~~~~~~~~~~~~~~~~~~~
