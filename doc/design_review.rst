@@ -87,7 +87,7 @@ First review
      - The smallest top level was past the place-and-route limit.
      - medium
      - Slot count, log depth and microcode depth are build parameters, and layout runs on
-       a reduced build, part by part because the reduced build is still 69,210 cells
+       a reduced build, part by part because the reduced build is still 68,870 cells
        (``make synth-pnr``).
      - ``make pnr``: every part of the current RTL routed with no DRC violation and no
        negative slack at either corner; paths between parts are not timed

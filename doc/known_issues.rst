@@ -50,13 +50,13 @@ Design
        flops and 22,984 cells (1,032,052 cells and 111,473 flops in version 1.0).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
-       4 elements) synthesizes to 69,210 ASAP7 cells and 9,165 flops with the unit hierarchy
-       kept (``make synth-pnr``): ``rl_ora`` 17,217 (24.9%), ``rl_bira`` 17,217,
-       ``rl_access`` 13,108, ``rl_repair`` 8,766, ``rl_sched`` 5,470, the three collars 4,891
+       4 elements) synthesizes to 68,870 ASAP7 cells and 9,161 flops with the unit hierarchy
+       kept (``make synth-pnr``): ``rl_ora`` 17,221 (25.0%), ``rl_bira`` 17,165,
+       ``rl_access`` 12,949, ``rl_repair`` 8,766, ``rl_sched`` 5,355, the three collars 4,873
        and ``rl_seq`` 2,531. The largest single modules are ``rl_repair`` (8,766 cells),
-       the top modules of ``rl_bira`` and ``rl_access`` without their submodules (7,755 and
-       7,425) and the spare pivot of ``rl_bira`` (7,305). With three memories and one slot the build
-       parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
+       the top modules of ``rl_bira`` and ``rl_access`` without their submodules (7,647 and
+       7,464) and the spare pivot of ``rl_bira`` (7,323). With three memories and one slot the
+       build parameters cannot halve this, so ``make pnr`` cuts five parts out of one hierarchical
        netlist and lays each out from the same config and SDC: the memory side (the top
        level with the three macros, collars, ``rl_sched``, ``rl_seq`` and ``rl_verdict``),
        ``rl_ora``, ``rl_bira``, ``rl_access`` and ``rl_repair``. Paths between parts are not

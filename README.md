@@ -151,7 +151,7 @@ met are listed in the Known issues page with their best figures.
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,055,036 cells and 112,570 flops (per unit under Synthesis and layout). Timing met: +374.3 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,082 to 2,090 cells and 214 flops, the 64 collars 104,689 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 451. The 64 lanes of the default table hold 43,576 flops in 364,533 cells (125,513 flops before) | `make synth` |
-| layout build size | under 40,000 cells for one layout run | 69,210 cells and 9,165 flops (`rl_ora` 17,217, `rl_bira` 17,217, `rl_access` 13,108, `rl_repair` 8,766, `rl_sched` 5,470, collars 4,891, `rl_seq` 2,531), +453.3 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
+| layout build size | under 40,000 cells for one layout run | 68,870 cells and 9,161 flops (`rl_ora` 17,221, `rl_bira` 17,165, `rl_access` 12,949, `rl_repair` 8,766, `rl_sched` 5,355, collars 4,873, `rl_seq` 2,531), +453.3 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,767 cells and 3 macros) core clock +912.1 and +15.7 ps, TCK +5,947.7 and +20.8 ps; `rl_ora` (16,269 cells) +545.1 and +20.9 ps; `rl_bira` (15,947 cells) +619.5 and +16.3 ps; `rl_access` (13,541 cells) core clock +559.3 and +14.7 ps, TCK +2,857.9 and +37.9 ps, TCK handshake payload bounds (setup, WC and BC) request +2,122.9 and +2,247.0 ps, result +9,777.3 and +9,898.2 ps; `rl_repair` (8,803 cells) +212.7 and +18.8 ps. Paths between parts are not timed | `make pnr` |
 | netlist reset | every control output known after reset from X | passed (Icarus) on the 69,210-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed on the same netlist: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
@@ -216,7 +216,7 @@ A 144-bit comparator lane is about 13,300 cells and 1,478 flops, and the fail ar
 
 The layout build (`syn/rl_pnr_top.sv`) wraps `rl_top` with three ASAP7 fakeram macros behind
 real collars, with one slot, a 4-entry fail log and 4 microcode elements. It synthesizes to
-69,210 cells, past the 40,000-cell line for one layout run, so `make pnr` lays it out part by
+68,870 cells, past the 40,000-cell line for one layout run, so `make pnr` lays it out part by
 part (the memory side, `rl_ora`, `rl_bira`, `rl_access` and `rl_repair`) from one config and
 SDC. The flow, the constraints, the parts and the netlist checks are described under Synthesis
 and layout in the Verification page.
