@@ -173,7 +173,7 @@ Second review
      - The arbiter is sized at the widest parallel lane of the memory table, and each lane
        stores its failing vectors at its own width. The lanes are still past the planned
        flop count (see Known issues).
-     - ``make synth`` at full size counts 43,576 flops in the comparator lanes and 112,570
+     - ``make synth`` at full size counts 43,552 flops in the comparator lanes and 112,482
        in the block (125,513 and 188,163 before the lane rework of T2), still past the plan
        (see Known issues)
    * - S8

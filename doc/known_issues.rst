@@ -33,21 +33,21 @@ Design
        ``poweron_still_unconfirmed`` a memory that still reads repairable unconfirmed at
        ``done``.
    * - Size of the block
-     - At full size the current RTL synthesizes to 1,055,036 cells and 112,570 flops
+     - At full size the current RTL synthesizes to 1,047,470 cells and 112,482 flops
        (``make synth``), against about 110,000 flops and 400,000 cells planned, so the
        flops are about 2% and the cells 2.6 times over the budget. The units are
-       ``rl_ora`` 488,418 cells (51,187 flops), ``rl_bira`` 180,310 (23,189), ``rl_repair``
-       125,662 (8,893), the 64 collars 104,689 (14,712), ``rl_sched`` 81,879 (8,201),
-       ``rl_seq`` 43,023 (2,784) and ``rl_access`` 31,049 (3,602). Before the lane and
+       ``rl_ora`` 485,768 cells (51,163 flops), ``rl_bira`` 175,742 (23,125), ``rl_repair``
+       124,416 (8,893), the 64 collars 104,795 (14,712), ``rl_sched`` 82,379 (8,201),
+       ``rl_seq`` 43,036 (2,784) and ``rl_access`` 31,328 (3,602). Before the lane and
        collar rework ``make synth`` gave 1,986,153 cells and 188,163 flops, with 125,513
        flops in the lanes and about 11,000 cells per collar. The lanes now keep 8 rows at
        their own width, shared by the queue and the retest counts, and a 144-bit lane is
        about 13,300 cells and 1,478 flops. Most of the remaining cells are logic, not
-       storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,747
+       storage: a 144-bit lane has about nine cells per flop, the fail arbiter (``rl_ora_arb``) 98,781
        cells for 2,419 flops, and ``rl_bira`` and ``rl_repair`` keep their earlier size.
        No area work was done after the lane rework. The RTL changes since version 1.0, most
-       of them the rules for verdicts after a stop and for serial spare evidence, added 1,097
-       flops and 22,984 cells (1,032,052 cells and 111,473 flops in version 1.0).
+       of them the rules for verdicts after a stop and for serial spare evidence, added 1,009
+       flops and 15,418 cells (1,032,052 cells and 111,473 flops in version 1.0).
    * - Layout is made part by part
      - The layout build of ``syn/rl_pnr_top.sv`` (3 memories, 1 slot, a 4-entry log,
        4 elements) synthesizes to 68,870 ASAP7 cells and 9,161 flops with the unit hierarchy
@@ -177,11 +177,11 @@ Checks not yet run or not yet passing
        outside CI. Row 6 (the reset value of a group flag that is never read) is waived by
        its written argument only, not by an eqy or mcy proof.
    * - Full-size timing before placement only
-     - ``make synth`` runs outside CI (46 minutes in Yosys on the current RTL). At the slow
-       corner its OpenSTA step gives +374.3 ps worst setup slack and 0 ps total negative
-       slack at 425 MHz, the worst core-clock paths ending at the CRC registers of the eFuse
-       image builder. That figure has no wire load and no
-       clock tree, and it leaves out every path from the reset synchronizer or through the
+     - ``make synth`` runs outside CI (96 minutes in Yosys on the current RTL, at low
+       priority beside a layout run). At the slow corner its OpenSTA step gives +276.0 ps
+       worst setup slack and 0 ps total negative slack at 425 MHz, the worst core-clock
+       paths ending at the CRC registers of the eFuse image builder. That figure has no wire
+       load and no clock tree, and it leaves out every path from the reset synchronizer or through the
        unit-reset and soft-reset nets, because those nets reach every reset flop unbuffered
        until placement. The full-size design is never placed, so hold, the fast corner and
        the reset paths are timed only in the parts of the layout build (``make pnr``), never

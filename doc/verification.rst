@@ -1317,7 +1317,8 @@ By hand only
 
 These checks run outside CI, because they take hours or a machine of their own:
 
-* ``make synth`` at full size, last run on the current RTL (46 minutes in Yosys). Its timing
+* ``make synth`` at full size, last run on the current RTL (96 minutes in Yosys, at low
+  priority beside a layout run). Its timing
   is before placement and at the slow corner only.
 * ``make synth-lbist``, once on the current logic BIST RTL, with the clocks declared at the
   ports only (no generated clocks at the codec clock mux and the ``cut_clk`` outputs).

@@ -8,8 +8,10 @@ columns per memory, and applies soft repairs from an eFuse image and from its ow
 
 Version 1.0 was released with every feature of the specification in the RTL and wired into
 the top, and with the layout build passing `make pnr` part by part. Since then the
-specification states one outcome for a stopped run and the exact abort cycle rule, and a
-serial memory's spare column is flagged defective only on exact evidence. The RTL and the
+specification states one outcome for a stopped run and the exact abort cycle rule, a
+serial memory's spare column is flagged defective only on exact evidence, and a failing
+serial memory reads repairable only once a confirmation run of the power-on sequence passes.
+The RTL and the
 tests follow, and the layout build passes `make pnr` again on the current RTL. The repository
 also holds a logic BIST and scan-compression subsystem, described below. The open items are
 listed in the Known issues page.
@@ -148,12 +150,12 @@ met are listed in the Known issues page with their best figures.
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
 | CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | on eight cores the targets of the whole run took 1,039 s (17.3 minutes) with 6,718 CPU s, of which the memory BIST's checks took 5,084 and the logic BIST subsystem's 1,631, with a full-size synthesis running beside it at low priority. The last run on two cores (`taskset -c 0,1`) passed in 3,055 s (50.9 minutes) with 6,018 CPU s, on an earlier state of the tests (see Check times); the current tests were not run on two cores | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,055,036 cells and 112,570 flops (per unit under Synthesis and layout). Timing met: +374.3 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path between two CRC registers of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
-| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,082 to 2,090 cells and 214 flops, the 64 collars 104,689 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
-| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 451. The 64 lanes of the default table hold 43,576 flops in 364,533 cells (125,513 flops before) | `make synth` |
+| full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,047,470 cells and 112,482 flops (per unit under Synthesis and layout). Timing met: +276.0 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path from the entry count to a CRC register of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
+| collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,094 to 2,101 cells and 214 flops, the 64 collars 104,795 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
+| comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 450. The 64 lanes of the default table hold 43,552 flops in 361,849 cells (125,513 flops before) | `make synth` |
 | layout build size | under 40,000 cells for one layout run | 68,870 cells and 9,161 flops (`rl_ora` 17,221, `rl_bira` 17,165, `rl_access` 12,949, `rl_repair` 8,766, `rl_sched` 5,355, collars 4,873, `rl_seq` 2,531), +453.3 ps worst setup slack at the slow corner before placement, so it is laid out part by part (memory side, `rl_ora`, `rl_bira`, `rl_access`, `rl_repair`) | `make synth-pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,767 cells and 3 macros) core clock +912.1 and +15.7 ps, TCK +5,947.7 and +20.8 ps; `rl_ora` (16,269 cells) +545.1 and +20.9 ps; `rl_bira` (15,947 cells) +619.5 and +16.3 ps; `rl_access` (13,541 cells) core clock +559.3 and +14.7 ps, TCK +2,857.9 and +37.9 ps, TCK handshake payload bounds (setup, WC and BC) request +2,122.9 and +2,247.0 ps, result +9,777.3 and +9,898.2 ps; `rl_repair` (8,803 cells) +212.7 and +18.8 ps. Paths between parts are not timed | `make pnr` |
-| netlist reset | every control output known after reset from X | passed (Icarus) on the 69,210-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 425 MHz and 100 MHz | met on the current RTL, part by part: in each of the five parts every net is routed, with 0 router DRC violations and positive setup and hold slack at both corners. Worst setup slack (WC) and hold slack (BC): memory side (14,615 cells and 3 macros) core clock +875.6 and +7.0 ps, TCK +5,916.7 and +20.7 ps; `rl_ora` (16,318 cells) +633.4 and +14.3 ps; `rl_bira` (15,775 cells) +585.5 and +14.8 ps; `rl_access` (13,248 cells) core clock +660.7 and +12.5 ps, TCK +2,795.5 and +38.9 ps, TCK handshake payload bounds (setup, WC and BC) request +2,124.7 and +2,247.9 ps, result +9,777.2 and +9,898.3 ps; `rl_repair` (8,803 cells) +212.7 and +18.8 ps. Paths between parts are not timed | `make pnr` |
+| netlist reset | every control output known after reset from X | passed (Icarus) on the 68,870-cell netlist that `make pnr` cut into parts | `make pnr` (`syn/netlist_reset.sh`) |
 | netlist March C- | the netlist test matches the model | passed on the same netlist: March C- 10 records for 10 observations, DiagRSMarch 96 for 96, no difference | `make pnr` (`syn/netlist_march.sh`) |
 
 ### Check times
@@ -197,22 +199,22 @@ target differ between runs because the targets of a run share its cores.
 
 | unit | cells | flops | area um^2 |
 | --- | --- | --- | --- |
-| `rl_ora` | 488,418 | 51,187 | 59,657.1 |
-| `rl_bira` | 180,310 | 23,189 | 23,072.6 |
-| `rl_repair` | 125,662 | 8,893 | 14,161.1 |
-| collars (64) | 104,689 | 14,712 | 13,148.7 |
-| `rl_sched` | 81,879 | 8,201 | 10,568.5 |
-| `rl_seq` | 43,023 | 2,784 | 4,622.1 |
-| `rl_access` | 31,049 | 3,602 | 3,850.9 |
-| total | 1,055,036 | 112,570 | 129,081.9 |
+| `rl_ora` | 485,768 | 51,163 | 59,355.1 |
+| `rl_bira` | 175,742 | 23,125 | 22,789.9 |
+| `rl_repair` | 124,416 | 8,893 | 14,115.7 |
+| collars (64) | 104,795 | 14,712 | 13,160.7 |
+| `rl_sched` | 82,379 | 8,201 | 10,606.1 |
+| `rl_seq` | 43,036 | 2,784 | 4,624.1 |
+| `rl_access` | 31,328 | 3,602 | 3,888.4 |
+| total | 1,047,470 | 112,482 | 128,541.1 |
 
 OpenSTA at the slow corner, before placement and with the reset paths left to the layout,
-gives +374.3 ps worst setup slack and 0 ps total negative slack at 425 MHz. The worst
+gives +276.0 ps worst setup slack and 0 ps total negative slack at 425 MHz. The worst
 core-clock paths end at the CRC registers of the eFuse image builder (`u_repair/u_image`).
-Yosys took 46 minutes.
+Yosys took 96 minutes at low priority beside a `make pnr` run.
 
 A 144-bit comparator lane is about 13,300 cells and 1,478 flops, and the fail arbiter
-(`rl_ora_arb`) 98,747 cells and 2,419 flops.
+(`rl_ora_arb`) 98,781 cells and 2,419 flops.
 
 The layout build (`syn/rl_pnr_top.sv`) wraps `rl_top` with three ASAP7 fakeram macros behind
 real collars, with one slot, a 4-entry fail log and 4 microcode elements. It synthesizes to
