@@ -11,9 +11,8 @@ the top, and with the layout build passing `make pnr` part by part. Since then t
 specification states one outcome for a stopped run and the exact abort cycle rule, a
 serial memory's spare column is flagged defective only on exact evidence, and a failing
 serial memory reads repairable only once a confirmation run of the power-on sequence passes.
-The RTL and the
-tests follow, and the layout build passes `make pnr` again on the current RTL. The repository
-also holds a logic BIST and scan-compression subsystem, described below. The open items are
+The RTL and the tests follow, and the layout build passes `make pnr` again on the current
+RTL. The repository also holds a logic BIST and scan-compression subsystem, described below. The open items are
 listed in the Known issues page.
 
 ```
