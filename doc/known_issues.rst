@@ -159,17 +159,17 @@ Checks not yet run or not yet passing
      - The last whole ``.ci/run`` pinned to two cores of an 8-core machine, on an earlier
        state of the tests, passed in 3,055 s (50.9 minutes) and 6,018 CPU s, the memory
        BIST's checks 4,755 CPU s and the logic BIST subsystem's 1,261 (see Check times in the
-       README). The current tests took 6,718 CPU s on eight cores and were not run on two. A
+       README). The current tests took 7,615 CPU s on eight cores and were not run on two. A
        machine that has only 2 cores was not available, and CPU seconds have differed by
        about two times between machines of the same kind (15,493 against 7,908 CPU s for the
        same run of version 1.0), so on a slower machine the current run could take up to
-       about 110 minutes, past the 100-minute aim.
+       about 125 minutes, past the 100-minute aim.
    * - Test time limit
      - A test stops at 900 CPU s. The repair campaign on ``many`` used 798 CPU s as one test
        on an idle machine and passed that limit in a CI run on a busy one, so it runs as four
-       seeds of at least 1,260 maps each. In the last ``.ci/run`` each seed of it used 92 to
-       99 CPU s, each seed of ``repair_campaign_serial`` 86 to 89 and ``diagnosis_campaign``
-       107, and the longest test took 133 s of wall time (``repair_campaign_serial``, seed 1).
+       seeds of at least 1,260 maps each. In the last ``.ci/run`` each seed of it used 101 to
+       113 CPU s, each seed of ``repair_campaign_serial`` 98 to 106 and ``diagnosis_campaign``
+       114, and the longest test took 174 s of wall time (``repair_campaign``, seed 4).
    * - Mutant waivers
      - ``make mutants-mbist`` kills 28 of the memory BIST's 30 rows. Rows 6 and 11 survive and
        are waived as equivalent. Row 11 (``pausing`` set on a start) is proved equivalent

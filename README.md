@@ -133,7 +133,7 @@ met are listed in the Known issues page with their best figures.
 
 | item | target | result | measured by |
 | --- | --- | --- | --- |
-| test suite | every test passes | 197 of 201 pass. The 4 that fail are the four seeds of `repair_campaign_serial`, which measure the missed serial repair target and are listed as known failures | `make test` (`test-mbist`) |
+| test suite | every test passes | 203 of 207 pass. The 4 that fail are the four seeds of `repair_campaign_serial`, which measure the missed serial repair target and are listed as known failures | `make test` (`test-mbist`) |
 | bad commands | error status within 64 cycles | APB worst case 4 cycles; TAP worst case 3 cycles from the command's arrival at the core side of the TCK handshake to its error status | `make test` (`cmd_malformed`, `tap_reject_time`) |
 | test time | model count plus at most 2 cycles per element boundary per group | every measured group equals the model count exactly, 0 cycles at each boundary | `make test` (`test_time`) |
 | diagnosis | at least 98% of at least 2,000 single and double fault injections match the model | 2,032 of 2,032 match (100%) over 15 fault types, serial memories included: 1,904 of 1,904 on the 56 parallel memories of `many` and 128 of 128 on its 8 serial memories | `make test` (`diagnosis_campaign`) |
@@ -141,14 +141,14 @@ met are listed in the Known issues page with their best figures.
 | repair of serial memories | 0 false repairable, at least 97% of repairable maps repaired | 97% not met: 413 maps of the serial memories alone, 267 repairable by exhaustive search over their stuck cells, 243 repaired (91.0%) after one or two merged applies, 0 false repairable (see the Known issues page) | `make test` (`repair_campaign_serial`, seeds 1 to 4) |
 | repair, analysis alone | 0 false repairable, at least 97% of repairable maps repaired | seed 1: 5,002 maps, 2,485 repairable, 2,485 repaired, 0 false repairable; seed 2: 5,003 maps, 2,491 repairable, 2,491 repaired, 0 false repairable (defective-spare flags in about a quarter of the maps) | `make test` (unit test `bira`) |
 | serial fault location | a stuck cell at every bit of 8- and 16-bit serial memories logged at its own bit | passed under March C- and DiagRSMarch, stuck-at-0 and stuck-at-1, with the repair by one spare column and the passing rerun | `make test` (`serial_stuck_sweep`, `serial_column_repair`) |
-| line and branch coverage | 90% each | 96.3% of lines (2,824 of 2,932), 94.4% of branches (1,138 of 1,206) of the memory BIST's `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
+| line and branch coverage | 90% each | 96.3% of lines (2,810 of 2,918), 94.3% of branches (1,131 of 1,199) of the memory BIST's `rtl/`, no exclusions (builds other than the 64-memory ones) | `make coverage` |
 | cover points | every point hit | 91 of 91 | `make coverage` |
-| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 138 CPU s in all | `make formal` |
+| formal | every proof decides | 23 of 23 tasks passed: 13 unbounded proofs, 4 bounded proofs (depth 11, and depth 30 for each of the three scheduler lanes) and 6 cover tasks, 146 CPU s in all | `make formal` |
 | mutants | every one of 30 killed, at most two waived | 28 of 30 killed, 2 waived as equivalent: row 11 proved with eqy (unbounded, `python3 scripts/mutant_equiv.py 11`, outside CI), row 6 by its written argument | `make mutants` (`mutants-mbist`) |
 | register header | `sw/rl_regs.h` agrees with the RTL | 2,956 of 2,956 checks pass: every header macro against the package and the register behaviour of `rl_access` (default build, and 8 memories without rl_bira and the TAP) | `make test` (unit test `regs`) |
 | lint | clean on every build | clean on default, no_bira, no_serial, no_tap | `make lint` |
 | elaboration | no latch, loop or bad net | clean on every build | `make elab` |
-| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | on eight cores the targets of the whole run took 1,039 s (17.3 minutes) with 6,718 CPU s, of which the memory BIST's checks took 5,084 and the logic BIST subsystem's 1,631, with a full-size synthesis running beside it at low priority. The last run on two cores (`taskset -c 0,1`) passed in 3,055 s (50.9 minutes) with 6,018 CPU s, on an earlier state of the tests (see Check times); the current tests were not run on two cores | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| CI time | memory BIST checks at most 9,000 CPU s; 30 minutes on 8 cores and under 100 minutes on 2 cores for the whole run | on eight cores the targets of the whole run took 1,088 s (18.1 minutes) with 7,615 CPU s, of which the memory BIST's checks took 5,852 and the logic BIST subsystem's 1,758, with other simulations running beside it. The last run on two cores (`taskset -c 0,1`) passed in 3,055 s (50.9 minutes) with 6,018 CPU s, on an earlier state of the tests (see Check times); the current tests were not run on two cores | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | full-size synthesis | within the block budget of about 110,000 flops and 400,000 cells, no negative setup slack at 425 MHz, slow corner | cells not met: 1,047,470 cells and 112,482 flops (per unit under Synthesis and layout). Timing met: +276.0 ps worst setup slack and 0 ps total negative slack at the slow corner before placement, worst path from the entry count to a CRC register of the eFuse image builder, with the paths of the unbuffered reset nets left to the layout (see the Known issues page) | `make synth` |
 | collar size | about 2,000 cells for a 144-bit parallel collar | 144-bit parallel collars 2,186 to 2,227 cells and 425 flops, 64-bit serial collars 2,094 to 2,101 cells and 214 flops, the 64 collars 104,795 cells and 14,712 flops (about 11,000 cells per collar before, when each collar saw the whole 64-memory interface), from the per-instance statistics of the 64-memory run | `make synth` |
 | comparator lane flops | lanes of the default table within the block budget of about 110,000 flops | 144-bit lane 1,478 flop bits (4,926 before), 72-bit 902, 39-bit 638, 32-bit 582, 21-bit 494, serial lane 450. The 64 lanes of the default table hold 43,552 flops in 361,849 cells (125,513 flops before) | `make synth` |
@@ -165,31 +165,32 @@ logic BIST subsystem's 2,500. `.ci/run` prints the CPU seconds of each target, o
 installation and of each block's checks.
 
 The last whole `.ci/run`, of the current RTL and tests on a clean clone with an empty home
-folder, ran on eight cores while a full-size `make synth` ran beside it at low priority. Two
-earlier whole runs, of the state before `abort_apply_sweep`, the serial campaign maps and the
-last three logic BIST control tests were added, were made side by side: one pinned to two cores
+folder, ran on eight cores while other simulations, up to three at a time, ran beside it. Two
+earlier whole runs, of the state before `abort_apply_sweep`, the serial campaign maps, the
+masked serial cell tests and the last three logic BIST control tests were added, were made side
+by side: one pinned to two cores
 (`taskset -c 0,1`) and one on the other six, while nothing else used the first two.
 
 | target | current, eight cores: wall s | CPU s | earlier, six cores: wall s | CPU s | earlier, two cores: wall s | CPU s |
 | --- | --- | --- | --- | --- | --- | --- |
-| `make lint-mbist` | 54 | 106 | 40 | 88 | 91 | 100 |
-| `make elab-mbist` | 227 | 169 | 286 | 165 | 257 | 178 |
-| `make test-mbist` | 1,037 | 3,792 | 1,534 | 3,796 | 3,053 | 3,408 |
-| `make coverage-mbist` | 2 | 2 | 3 | 2 | 2 | 2 |
-| `make formal-mbist` | 77 | 145 | 159 | 181 | 170 | 170 |
-| `make mutants-mbist` | 810 | 870 | 1,145 | 1,015 | 2,108 | 897 |
-| `make lint-lbist` | 2 | 1 | 2 | 1 | 3 | 1 |
-| `make elab-lbist` | 3 | 2 | 3 | 2 | 4 | 2 |
-| `make test-lbist` | 876 | 990 | 1,226 | 716 | 2,690 | 786 |
-| `make mutants-lbist` | 807 | 638 | 1,091 | 514 | 2,142 | 472 |
-| memory BIST checks | | 5,084 | | 5,247 | | 4,755 |
-| logic BIST subsystem checks | | 1,631 | | 1,233 | | 1,261 |
-| whole run (package installation included) | 1,039 (targets only) | 6,718 | 1,537 | 6,483 | 3,055 | 6,018 |
+| `make lint-mbist` | 34 | 91 | 40 | 88 | 91 | 100 |
+| `make elab-mbist` | 148 | 151 | 286 | 165 | 257 | 178 |
+| `make test-mbist` | 1,086 | 4,543 | 1,534 | 3,796 | 3,053 | 3,408 |
+| `make coverage-mbist` | 2 | 1 | 3 | 2 | 2 | 2 |
+| `make formal-mbist` | 67 | 152 | 159 | 181 | 170 | 170 |
+| `make mutants-mbist` | 772 | 914 | 1,145 | 1,015 | 2,108 | 897 |
+| `make lint-lbist` | 1 | 1 | 2 | 1 | 3 | 1 |
+| `make elab-lbist` | 2 | 2 | 3 | 2 | 4 | 2 |
+| `make test-lbist` | 885 | 938 | 1,226 | 716 | 2,690 | 786 |
+| `make mutants-lbist` | 741 | 817 | 1,091 | 514 | 2,142 | 472 |
+| memory BIST checks | | 5,852 | | 5,247 | | 4,755 |
+| logic BIST subsystem checks | | 1,758 | | 1,233 | | 1,261 |
+| whole run (package installation included) | 1,088 (targets only) | 7,615 | 1,537 | 6,483 | 3,055 | 6,018 |
 
-The current run passed with 280 tests and the 4 known failures of `repair_campaign_serial`
-(197 of 201 of the memory BIST, 83 of 83 of the logic BIST subsystem). The earlier two passed
-with 273 of 273 tests, and the run on two cores took 50.9 minutes. At 6,718 CPU s a run on two
-cores is expected to take about 56 minutes, which was not measured. The CPU seconds of one
+The current run passed with 286 tests and the 4 known failures of `repair_campaign_serial`
+(203 of 207 of the memory BIST, 83 of 83 of the logic BIST subsystem). The earlier two passed
+with 273 of 273 tests, and the run on two cores took 50.9 minutes. At 7,615 CPU s a run on two
+cores is expected to take about 64 minutes, which was not measured. The CPU seconds of one
 target differ between runs because the targets of a run share its cores.
 
 ### Synthesis and layout
