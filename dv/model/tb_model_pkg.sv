@@ -565,7 +565,7 @@ package tb_model_pkg;
       for (int s = 0; s < 2 && !covered && !wide_read; s++) begin
         if (column_en[s] && !flag_in[2+s] && spare_column[s] == cell_column[i]) begin
           covered = 1'b1;
-          if (!(i < cell_exact.size() && !cell_exact[i])) begin
+          if (i >= cell_exact.size() || cell_exact[i]) begin
             flag_out[2+s] = 1'b1;
             if (!holds(moved_columns, cell_column[i])) moved_columns.push_back(cell_column[i]);
           end
