@@ -128,7 +128,11 @@ Checks not yet run or not yet passing
        18 read unrepairable after the first merged apply, because the spares are then spent,
        and 6 memories with a whole word stuck read repairable unconfirmed after both applies,
        with a spare column on a new bit of that word each time. In ``repair_campaign`` the
-       serial memories give 120 of 126 (95.2%).
+       serial memories give 120 of 126 (95.2%). A denser probe of layered stuck cells, run by
+       hand and not kept as a test, also saw the analysis take a cover of four spares where
+       three cover the located cells (two spare rows and two spare columns against one spare
+       row and two spare columns). The specification leaves the cover free, but the spare
+       spent that way is missing when hidden cells fail in the next round.
    * - Flop models of the netlist March C- test
      - Under Verilator the sequential UDPs of the ASAP7 cell models become blocking
        assignments, and in a large netlist a flop can take the new value of the flop before
