@@ -1334,8 +1334,8 @@ A few figures of Known issues and of this page come from runs that no target mak
 comparison of the nonblocking flop models with the library models in Icarus, the profiles of
 ``serial_stuck_sweep`` and ``lane_group_flood``, the CPU time of tests built without
 coverage, the CPU time of single tests before and after the simulation-speed changes, the
-equivalence proofs of those changes, and the CPU time of the campaign lines before and after
-the serial memories joined them.
+equivalence proofs of those changes, the CPU time of the campaign lines before and after
+the serial memories joined them, and the dense serial probe of Serial repair target missed.
 
 Not run
 ~~~~~~~
