@@ -35,11 +35,6 @@ function automatic void masked_faults(input int memory, input int column_address
   end
 endfunction
 
-function automatic int masked_column(input int memory, input int column_address,
-                                     input int bit_index);
-  return (bit_index << MEM_TABLE[memory].mux_log2) + column_address;
-endfunction
-
 // Every located record of the memory names one bit
 function automatic int masked_check_located(input int memory, input int column_address,
                                             input int bit_index, input string tag);
@@ -124,11 +119,11 @@ task automatic test_serial_masked_cover();
     int second_column;
     string tag;
     slice = slices[i] % (1 << MEM_TABLE[memory].mux_log2);
-    top_column = masked_column(memory, slice, MASKED_TOP_BIT);
-    second_column = masked_column(memory, slice, MASKED_SECOND_BIT);
 
     // Map 1: every failure at bit 7, the cells below it hidden
     masked_fresh_core(memory);
+    top_column = serial_physical_column(memory, slice, MASKED_TOP_BIT);
+    second_column = serial_physical_column(memory, slice, MASKED_SECOND_BIT);
     masked_faults(memory, slice, 1'b0);
     tag = $sformatf("map 1 slice %0d", slice);
     note($sformatf("%s: memory %0d, stuck column %0d", tag, memory, top_column));
@@ -234,8 +229,10 @@ task automatic test_poweron_serial_masked();
     poweron_check_all(tag);
 
     // Spare columns of step 3, then the verdicts after step 2, after round 1 and at done
-    columns_wanted = '{masked_column(memory, slice, MASKED_TOP_BIT)};
-    if (map == 2) columns_wanted.push_back(masked_column(memory, slice, MASKED_SECOND_BIT));
+    columns_wanted = '{serial_physical_column(memory, slice, MASKED_TOP_BIT)};
+    if (map == 2) begin
+      columns_wanted.push_back(serial_physical_column(memory, slice, MASKED_SECOND_BIT));
+    end
     check(masked_columns_only(poweron_pins[1][memory], columns_wanted), $sformatf(
           "%s: memory %0d spares%s after step 3, expected the columns %p alone",
           tag,
