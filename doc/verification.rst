@@ -1309,9 +1309,10 @@ In CI
 memory BIST and for the logic BIST subsystem. Their figures come from the last whole
 ``.ci/run`` of the current RTL and tests on a clean clone with an empty home folder, on eight
 cores, which passed (see Check times in the README). After the commit it ran on, only
-documents changed, one condition of the model was rewritten in an equivalent form and the
-masked serial tests took a shared helper in place of their own copy, after which the serial,
-power-on and defective-spare tests were run again and passed. The last
+documents changed, one condition of the model was rewritten in an equivalent form (the
+serial, power-on and defective-spare tests were run again after it and passed) and the
+masked serial tests took a shared helper in place of their own copy (both tests were run
+again after it and passed). The last
 runs on two cores were made on an earlier state of the tests. The logic BIST subsystem has no
 coverage or formal target yet.
 
